@@ -1,0 +1,57 @@
+# Bataan-LT build and check targets. Tool commands live in tools/tools.mk.
+
+BUILDS   := default no_bg no_cm2
+BUILD    := build
+PYTHON   ?= python3
+JOBS     ?= $(shell nproc)
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+RUMUR     ?= rumur
+CC        ?= gcc
+
+include tools/tools.mk
+
+.PHONY: all lint test elab model synth clean test-model test-unit test-top
+
+all: lint test elab
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/blt_$*.f --top-module blt_top
+	$(SLANG) -q -Irtl/include -f rtl/blt_$*.f --top blt_top
+
+# TEST
+test: test-model test-unit test-top
+
+test-model:
+	$(PYTHON) -m pytest -q dv/model
+
+test-unit:
+	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" bash dv/run_tests.sh dv/unit/units.list $(BUILD)/unit
+
+test-top:
+	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" bash dv/run_tests.sh dv/tests/tests.list $(BUILD)/top
+
+# ELAB
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(call elab_lint,rtl/blt_$*.f,$(BUILD)/elab/$*.log)
+
+# PROTOCOL MODELS (outside CI)
+model:
+	@mkdir -p $(BUILD)/model
+	for m in dv/murphi/*.m; do \
+	  name=$$(basename $$m .m); \
+	  $(RUMUR) --output $(BUILD)/model/$$name.c $$m || exit 1; \
+	  $(CC) -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread || exit 1; \
+	  timeout 300 $(BUILD)/model/$$name || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1 @@
+-f rtl/blt_rtl.f

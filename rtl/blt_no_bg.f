@@ -1,0 +1,2 @@
+-f rtl/blt_rtl.f
+-GBG_MONITOR=0

@@ -1,0 +1,2 @@
+-f rtl/blt_rtl.f
+-GCM2_SEARCH=0
