@@ -627,9 +627,25 @@ The figure falls as a closed eye opens, so it ranks settings where every
 height reads 0.
 
 Ownership follows the supervisor: the hill climber in training, the
-background monitor in mission, software in idle. A window starts one cycle
-after its start command, and dwell ``i`` starts ``i * (settle + dwell + 8)``
-cycles later, so the reference model can replay the same symbol record.
+background monitor in mission, software in idle.
+
+Dwell timing is fixed so that the reference model can replay the same symbol
+record. Let cycle ``T`` carry the start command, ``D = 2^(n - 1 + scale)``,
+``P = settle + D + 8`` and ``S_i = T + 1 + i * P``. Dwell ``i`` drives its code
+on ``afe_dac_code`` in cycles ``S_i`` to ``S_(i+1) - 1`` and counts the words
+on ``afe_dec`` and ``afe_err`` in cycles ``S_i + settle + 1`` to
+``S_i + settle + D``. Those are the symbols that the front end sampled, one
+register stage earlier, in cycles ``S_i + settle`` to ``S_i + settle + D - 1``,
+each sliced against the dwell's code. After the last dwell ``j`` the results
+are valid with the done pulse in cycle ``S_(j+1) + 1``, and the busy flag is
+high from ``T + 1`` to ``S_(j+1)``. The configuration (n, scale, settle, mask,
+mode) is latched at the start command, an exponent outside 10 to 20 is clamped
+into that range, a start command while busy is ignored, and the code stays at
+its last value between windows.
+
+In background mode the same rules hold in units of slot strobes instead of
+cycles. The strobe comes one cycle in 16, in cycles ``T + 16k`` for ``k`` from
+1, and the whole eye datapath advances only on a strobe.
 
 Hill climber
 ------------
