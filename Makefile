@@ -34,7 +34,8 @@ test-unit:
 	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" bash dv/run_tests.sh dv/unit/units.list $(BUILD)/unit
 
 test-top:
-	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" bash dv/run_tests.sh dv/tests/tests.list $(BUILD)/top
+	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
+	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb.f TB_TOP=tb bash dv/run_tests.sh dv/tests/tests.list $(BUILD)/top
 
 # ELAB
 elab: $(addprefix elab-,$(BUILDS))
@@ -42,6 +43,18 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@mkdir -p $(BUILD)/elab
 	$(call elab_lint,rtl/blt_$*.f,$(BUILD)/elab/$*.log)
+
+# SYNTHESIS
+synth:
+	$(call synth_run,blt_top,rtl/blt_rtl.f,syn/blt_top.sdc,$(SYNTH_DIR))
+	$(call synth_run,$(SYNTH_UNITS),rtl/blt_rtl.f,syn/blt_unit.sdc,$(SYNTH_DIR)/units)
+
+# MUTANTS (deliberate test bugs, each on its own copy of the RTL)
+.PHONY: mutants
+mutants:
+	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
+	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb.f TB_TOP=tb \
+	  bash dv/mutants/run.sh dv/mutants/mutants.tsv $(BUILD)/mutants $(UNITS)
 
 # PROTOCOL MODELS (outside CI)
 model:
