@@ -1,0 +1,169 @@
+module blt_hill_climber_checker #(
+    parameter CM2_SEARCH = 1
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        start,
+    /* verilator lint_off SYMRSVDWORD */
+    input logic        abort,
+    /* verilator lint_on SYMRSVDWORD */
+    input logic        cmd_valid,
+    input logic [ 1:0] cmd_type,
+    input logic [ 1:0] cmd_tap,
+    input logic [ 1:0] cmd_preset,
+    input logic        cmd_ready,
+    input logic        res_valid,
+    input logic        win_start,
+    input logic        win_done,
+    input logic        done,
+    input logic        busy,
+    input logic [ 1:0] reason,
+    input logic [ 7:0] final_min,
+    input logic [ 7:0] recorded_min,
+    input logic [23:0] recorded_fig,
+    input logic        metric_taken,  // best preset replaced or move accepted
+    input logic        move_accept
+);
+
+  // The properties are disabled by the asynchronous reset, which Verilator reads as a
+  // synchronous use of it.
+  /* verilator lint_off SYNCASYNCNET */
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "blt_fields.vh"
+  `include "blt_states.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // TRACKED STATE
+  logic        command_pending;
+  logic        window_pending;
+  logic        previous_valid;
+  logic        previous_start;
+  logic        previous_taken;
+  logic        previous_accept;
+  logic [ 7:0] previous_min;
+  logic [ 7:0] previous_final;
+  logic [23:0] previous_fig;
+  logic        previous_waiting;  // command offered and neither taken nor withdrawn by a start
+  logic [ 5:0] previous_fields;
+  wire  [ 5:0] command_fields = {cmd_type, cmd_tap, cmd_preset};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_pending <= 1'b0;
+      window_pending  <= 1'b0;
+      previous_valid  <= 1'b0;
+      previous_start  <= 1'b0;
+      previous_taken  <= 1'b0;
+      previous_accept <= 1'b0;
+      previous_min    <= 8'd0;
+      previous_final  <= 8'd0;
+      previous_fig    <= 24'd0;
+      previous_waiting <= 1'b0;
+      previous_fields <= 6'd0;
+    end else begin
+      if (start || abort || res_valid) begin
+        command_pending <= 1'b0;
+      end else if (cmd_valid && cmd_ready) begin
+        command_pending <= 1'b1;
+      end
+      if (abort) begin
+        window_pending <= 1'b0;
+      end else if (win_start) begin
+        window_pending <= 1'b1;
+      end else if (win_done) begin
+        window_pending <= 1'b0;
+      end
+      previous_valid  <= 1'b1;
+      previous_start  <= start;
+      previous_taken  <= metric_taken;
+      previous_accept <= move_accept;
+      previous_min    <= recorded_min;
+      previous_final  <= final_min;
+      previous_fig    <= recorded_fig;
+      previous_waiting <= cmd_valid && !cmd_ready && !start && !abort;
+      previous_fields <= command_fields;
+    end
+  end
+
+  wire metric_changed = (recorded_min != previous_min) || (recorded_fig != previous_fig);
+  wire metric_improved = (recorded_min > previous_min) ||
+      ((recorded_min == 8'd0) && (previous_min == 8'd0) && (recorded_fig < previous_fig));
+  wire tap_command = cmd_valid && (cmd_type != CMD_PRESET);
+
+  // RECORDED METRIC
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (previous_valid && !previous_start) |-> (final_min >= previous_final))
+  else $error("climber: recorded minimum height fell from %0d to %0d", previous_final, final_min);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (previous_valid && !previous_start && metric_changed) |-> previous_taken)
+  else $error("climber: recorded metric changed without an accepted move or preset");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (previous_valid && !previous_start && previous_accept) |-> metric_improved)
+  else $error("climber: accepted move did not improve the recorded metric");
+
+  // COMMANDS
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> !command_pending)
+  else $error("climber: command offered while a result is pending");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      previous_waiting |-> (cmd_valid && (command_fields == previous_fields)))
+  else $error("climber: command withdrawn or changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid |-> ((cmd_type == CMD_INC) || (cmd_type == CMD_DEC) || (cmd_type == CMD_PRESET)))
+  else $error("climber: illegal command type %0d", cmd_type);
+
+  assert property (@(posedge clk) disable iff (!rst_n) tap_command |-> (cmd_tap != TAP_C0[1:0]))
+  else $error("climber: c(0) step requested");
+
+  generate
+    if (CM2_SEARCH == 0) begin : g_no_cm2
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tap_command |-> (cmd_tap != TAP_CM2[1:0]))
+      else $error("climber: c(-2) step requested in a build without its search");
+    end
+  endgenerate
+
+  // WINDOWS
+  assert property (@(posedge clk) disable iff (!rst_n) win_start |-> !window_pending)
+  else $error("climber: window started while one is in flight");
+
+  // RUN
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> (!cmd_valid && !win_start))
+  else $error("climber: command or window while not busy");
+
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> (!busy && (reason != HCL_RUNNING)))
+  else $error("climber: done without a reason or while busy");
+
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done)
+  else $error("climber: done longer than one cycle");
+
+endmodule
+
+bind blt_hill_climber blt_hill_climber_checker #(
+    .CM2_SEARCH(CM2_SEARCH)
+) u_blt_hill_climber_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .start       (start),
+    .abort       (abort),
+    .cmd_valid   (cmd_valid),
+    .cmd_type    (cmd_type),
+    .cmd_tap     (cmd_tap),
+    .cmd_preset  (cmd_preset),
+    .cmd_ready   (cmd_ready),
+    .res_valid   (res_valid),
+    .win_start   (win_start),
+    .win_done    (win_done),
+    .done        (done),
+    .busy        (busy),
+    .reason      (reason),
+    .final_min   (final_min),
+    .recorded_min(recorded_min_q),
+    .recorded_fig(recorded_fig_q),
+    .metric_taken(preset_take | move_accept),
+    .move_accept (move_accept)
+);

@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/blt_hill_climber.v
+dv/checkers/blt_hill_climber_checker.sv
+dv/unit/climber/tb_climber.sv
