@@ -550,7 +550,7 @@ c(+1)             -20      8
 preset      c(-2)  c(-1)  c(0)  c(+1)
 ==========  =====  =====  ====  =====
 0           0      0      40    0
-1           0      -6     38    0
+1           0      -6     40    0
 2           0      -10    34    -2
 3           2      -12    30    -4
 ==========  =====  =====  ====  =====

@@ -32,7 +32,7 @@ localparam [1:0]   STS_MAXIMUM    = 2'b11;
 // PRESETS (reset values of the preset registers, c(-2), c(-1), c(0), c(+1))
 localparam integer PRESETS        = 4;
 localparam [COEF_BUS_W-1:0] PRESET0_INIT = {7'sd0,  7'sd40, 7'sd0,   7'sd0};
-localparam [COEF_BUS_W-1:0] PRESET1_INIT = {7'sd0,  7'sd38, -7'sd6,  7'sd0};
+localparam [COEF_BUS_W-1:0] PRESET1_INIT = {7'sd0,  7'sd40, -7'sd6,  7'sd0};
 localparam [COEF_BUS_W-1:0] PRESET2_INIT = {-7'sd2, 7'sd34, -7'sd10, 7'sd0};
 localparam [COEF_BUS_W-1:0] PRESET3_INIT = {-7'sd4, 7'sd30, -7'sd12, 7'sd2};
 
