@@ -1,0 +1,238 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .channel import DAC_STEP, LANES
+
+CODE_MIN = -64
+CODE_MAX = 63
+CLOSED_MAX = (1 << 24) - 1
+EYES = 3
+
+
+@dataclass
+class Window:
+    upper: list
+    lower: list
+    heights: list
+    minimum: int
+    worst: int
+    closed: int
+    dwells: list = field(default_factory=list)  # (eye, edge, code, count, hits)
+
+    def metric(self):
+        return (self.minimum, self.closed)
+
+
+def better(a, b):
+    """Metric a = (minimum height, closed-eye figure) is better than metric b."""
+    if a[0] != b[0]:
+        return a[0] > b[0]
+    return a[0] == 0 and a[1] < b[1]
+
+
+def dwell_cycles(n, scale):
+    return 1 << (n - 1 + scale)
+
+
+def dwell_period(n, scale, settle):
+    return settle + dwell_cycles(n, scale) + 8
+
+
+def run_window(measure, n):
+    """The specified search. measure(eye, edge, code) returns (count, hits) of one dwell, in dwell order."""
+    upper, lower, dwells = [], [], []
+
+    def above(eye, edge, code):
+        count, hits = measure(eye, edge, code)
+        dwells.append((eye, edge, code, count, hits))
+        return hits * (1 << n) > count
+
+    for eye in range(EYES):
+        u = CODE_MIN
+        for b in range(6, -1, -1):
+            if not above(eye, "upper", u + (1 << b)):
+                u += 1 << b
+        l = CODE_MAX
+        for b in range(6, -1, -1):
+            if not above(eye, "lower", l - (1 << b)):
+                l -= 1 << b
+        upper.append(u)
+        lower.append(l)
+    heights = [max(u - l, 0) for u, l in zip(upper, lower)]
+    minimum = min(heights)
+    worst = heights.index(minimum)
+    closed = 0
+    if minimum == 0:
+        m = (upper[worst] + lower[worst]) >> 1
+        _, hits_upper = measure(worst, "upper", m)
+        dwells.append((worst, "upper", m, None, hits_upper))
+        _, hits_lower = measure(worst, "lower", m)
+        dwells.append((worst, "lower", m, None, hits_lower))
+        closed = min(hits_upper + hits_lower, CLOSED_MAX)
+    return Window(upper, lower, heights, minimum, worst, closed, dwells)
+
+
+# BIT-EXACT REPLAY
+
+def lane_mask(mask):
+    return np.array([(mask >> (lane // 8)) & 1 for lane in range(LANES)], dtype=bool)
+
+
+def replay(record, start, n, settle=16, scale=0, mask=0x3FFF, first_row=None):
+    """Window on a record whose dwell 0 drives its code at row start.
+
+    Dwell i drives its code at row start + i * (settle + dwell + 8), skips settle rows and counts the
+    next 2^(n-1+scale) rows. Error bits are recomputed from the samples at the dwell's code."""
+    samples, dec = record["samples"], record["dec"]
+    if first_row is None:
+        first_row = int(record["row"][0]) if "row" in record else 0
+    lanes = lane_mask(mask)
+    length = dwell_cycles(n, scale)
+    period = dwell_period(n, scale, settle)
+    index = [0]
+
+    def measure(eye, edge, code):
+        begin = start + index[0] * period + settle - first_row
+        index[0] += 1
+        if begin < 0 or begin + length > len(samples):
+            raise ValueError("record does not cover the window")
+        y = samples[begin:begin + length][:, lanes]
+        d = dec[begin:begin + length][:, lanes]
+        above_code = y > code * DAC_STEP
+        if edge == "upper":
+            cls = d == eye + 1
+            hits = np.count_nonzero(cls & ~above_code)
+        else:
+            cls = d == eye
+            hits = np.count_nonzero(cls & above_code)
+        return int(np.count_nonzero(cls)), int(hits)
+
+    window = run_window(measure, n)
+    window.rows = (start, start + index[0] * period)
+    return window
+
+
+def window_rows(n, settle=16, scale=0, closed=True):
+    dwells = 6 * 7 + (2 if closed else 0)
+    return dwells * dwell_period(n, scale, settle)
+
+
+# STATISTICAL MODE
+
+class Statistics:
+    """Sample distribution of a channel from its characteristic function, on a grid of bins.
+
+    Data and aggressor symbols are taken as independent and uniform over the four levels."""
+
+    def __init__(self, channel, bin_width=256, bins=1024):
+        self.channel = channel
+        self.bin_width = bin_width
+        self.bins = bins
+        self.omega = 2 * np.pi * np.arange(bins // 2 + 1) / (bins * bin_width)
+        cf = np.ones(len(self.omega), dtype=complex)
+        for q in channel.xtalk:
+            cf *= _level_cf(q * self.omega)
+        cf *= self._noise_cf()
+        self.fixed_cf = cf
+
+    def _noise_cf(self):
+        mul = self.channel.noise_mul
+        if mul == 0:
+            return np.ones(len(self.omega), dtype=complex)
+        byte = np.ones(256) / 256
+        pmf = byte
+        for _ in range(7):
+            pmf = np.convolve(pmf, byte)
+        values = ((np.arange(len(pmf)) - 1020) * mul) >> 8
+        return (pmf[None, :] * np.exp(1j * np.outer(self.omega, values))).sum(axis=1)
+
+    def residual_cdf(self, coefs):
+        """Main cursors and CDF tables (settings, bins + 1) of ISI, crosstalk and noise."""
+        coefs = np.atleast_2d(np.asarray(coefs, dtype=np.int64))
+        pulse = np.array(self.channel.pulse, dtype=np.int64)
+        g = np.stack([np.convolve(pulse, c) for c in coefs])
+        main = self.channel.pulse_pre + 2
+        g0 = g[:, main].copy()
+        g[:, main] = 0
+        cf = np.tile(self.fixed_cf, (len(coefs), 1))
+        for k in range(g.shape[1]):
+            if np.any(g[:, k]):
+                cf *= _level_cf(np.outer(g[:, k], self.omega))
+        pmf = np.fft.fftshift(np.fft.irfft(cf, n=self.bins, axis=1), axes=1)
+        pmf = np.clip(pmf, 0, None)
+        pmf /= pmf.sum(axis=1, keepdims=True)
+        cdf = np.concatenate([np.zeros((len(coefs), 1)), np.cumsum(pmf, axis=1)], axis=1)
+        return g0, cdf
+
+    def mixture_cdf(self, cdf, g0, z):
+        """CDF of the sample over the four levels at points z (settings, points)."""
+        total = np.zeros(z.shape)
+        for x in (-3, -1, 1, 3):
+            # bin j is centred on (j - bins/2) * bin_width and spread over its width
+            position = (z - (g0 * x)[:, None]) / self.bin_width + self.bins / 2 + 0.5
+            position = np.clip(position, 0, self.bins)
+            low = np.minimum(np.floor(position).astype(np.int64), self.bins - 1)
+            frac = position - low
+            total += (np.take_along_axis(cdf, low, axis=1) * (1 - frac)
+                      + np.take_along_axis(cdf, low + 1, axis=1) * frac)
+        return total / 4
+
+    def windows(self, coefs, n, scale=0, lanes=LANES):
+        """Statistical windows of many settings: upper, lower, heights, minimum, worst and closed figure."""
+        g0, cdf = self.residual_cdf(coefs)
+        count = len(g0)
+        g0f = g0.astype(float)
+        codes = np.arange(CODE_MIN, CODE_MAX + 1)
+        f_code = self.mixture_cdf(cdf, g0f, np.tile(codes * float(DAC_STEP), (count, 1)))
+        f_data = self.mixture_cdf(cdf, g0f, np.stack([-2 * g0f, 0 * g0f, 2 * g0f], axis=1))
+        bounds = np.concatenate([np.zeros((count, 1)), f_data, np.ones((count, 1))], axis=1)
+        rows = np.arange(count)
+
+        def hit_and_class(eye, edge, code):
+            level = eye + 1 if edge == "upper" else eye
+            low, high = bounds[:, level], bounds[:, level + 1]
+            f = f_code[rows, code - CODE_MIN]
+            if edge == "upper":
+                hits = np.clip(np.minimum(f, high) - low, 0, None)
+            else:
+                hits = np.clip(high - np.maximum(f, low), 0, None)
+            return hits, high - low
+
+        upper = np.zeros((count, EYES), dtype=np.int64)
+        lower = np.zeros((count, EYES), dtype=np.int64)
+        for eye in range(EYES):
+            u = np.full(count, CODE_MIN)
+            l = np.full(count, CODE_MAX)
+            for b in range(6, -1, -1):
+                hits, cls = hit_and_class(eye, "upper", u + (1 << b))
+                u = np.where(hits * (1 << n) > cls, u, u + (1 << b))
+                hits, cls = hit_and_class(eye, "lower", l - (1 << b))
+                l = np.where(hits * (1 << n) > cls, l, l - (1 << b))
+            upper[:, eye] = u
+            lower[:, eye] = l
+        heights = np.maximum(upper - lower, 0)
+        minimum = heights.min(axis=1)
+        worst = heights.argmin(axis=1)
+        m = (upper[rows, worst] + lower[rows, worst]) >> 1
+        per_dwell = dwell_cycles(n, scale) * lanes
+        closed = np.zeros(count)
+        for eye in range(EYES):
+            hits_upper, _ = hit_and_class(eye, "upper", m)
+            hits_lower, _ = hit_and_class(eye, "lower", m)
+            closed = np.where(worst == eye, hits_upper + hits_lower, closed)
+        closed = np.where(minimum == 0, np.minimum(np.round(per_dwell * closed), CLOSED_MAX), 0).astype(np.int64)
+        return {"g0": g0, "upper": upper, "lower": lower, "heights": heights, "minimum": minimum,
+                "worst": worst, "closed": closed}
+
+    def window(self, coef, n, scale=0):
+        result = self.windows([coef], n, scale)
+        window = Window([int(v) for v in result["upper"][0]], [int(v) for v in result["lower"][0]],
+                        [int(v) for v in result["heights"][0]], int(result["minimum"][0]),
+                        int(result["worst"][0]), int(result["closed"][0]))
+        window.g0 = int(result["g0"][0])
+        return window
+
+
+def _level_cf(phase):
+    return (np.cos(phase) + np.cos(3 * phase)) / 2

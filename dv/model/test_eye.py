@@ -1,0 +1,97 @@
+import numpy as np
+
+from . import channel, eye, frontend
+from .channel import DAC_STEP, LANES
+
+
+def synthetic_record(rows, spread=3):
+    """Levels 0 to 3 at -45, -15, 15, 45 codes with integer offsets uniform in +-spread codes."""
+    rng = np.random.default_rng(4)
+    dec = rng.integers(0, 4, (rows, LANES))
+    centre = (2 * dec - 3) * 15
+    offset = rng.integers(-spread, spread + 1, (rows, LANES))
+    return {"row": np.arange(rows), "dec": dec, "samples": (centre + offset) * DAC_STEP}
+
+
+def test_search_on_known_clouds():
+    # level k+1 never below 15 * (2k - 1) - 3, so the upper edge is one code below it, likewise the lower
+    record = synthetic_record(eye.window_rows(10, 16) + 10)
+    w = eye.replay(record, 5, 10, settle=16)
+    assert w.upper == [-19, 11, 41]
+    assert w.lower == [-42, -12, 18]
+    assert w.heights == [23, 23, 23]
+    assert (w.minimum, w.worst, w.closed) == (23, 0, 0)
+    assert len(w.dwells) == 42
+
+
+def test_search_threshold_is_strict():
+    # one hit in 2^n class symbols is not above the target, two are
+    for extra, expected in ((1, -19), (2, -20)):
+        record = synthetic_record(eye.window_rows(10, 16) + 10)
+        samples = record["samples"]
+        dec = record["dec"]
+        dwell = eye.dwell_cycles(10, 0)
+        period = eye.dwell_period(10, 0, 16)
+        # dwell 6 is the last step of eye 0 upper, at code -19 when nothing is planted
+        begin = 5 + 6 * period + 16
+        cls = np.argwhere(dec[begin:begin + dwell] == 1)
+        count = len(cls)
+        planted = 0
+        for r, lane in cls:
+            if planted == (count >> 10) + extra - 1:
+                break
+            samples[begin + r, lane] = -19 * DAC_STEP
+            planted += 1
+        w = eye.replay(record, 5, 10, settle=16)
+        assert w.upper[0] == expected
+
+
+def test_closed_eye_figure():
+    rng = np.random.default_rng(2)
+    rows = eye.window_rows(10, 16) + 10
+    dec = rng.integers(1, 3, (rows, LANES))
+    samples = rng.integers(-4, 5, (rows, LANES)) * DAC_STEP
+    w = eye.replay({"row": np.arange(rows), "dec": dec, "samples": samples}, 0, 10, settle=16)
+    # eye 0 has no class below it, so only eye 1 closes
+    assert w.heights == [59, 0, 59] and w.minimum == 0 and w.worst == 1
+    m = (w.upper[1] + w.lower[1]) >> 1
+    assert w.dwells[-2][2] == m and w.dwells[-1][2] == m
+    assert w.closed == w.dwells[-2][4] + w.dwells[-1][4]
+
+
+def test_lane_mask_counts_only_its_groups():
+    record = synthetic_record(eye.window_rows(10, 16) + 10)
+    w = eye.replay(record, 5, 10, settle=16, mask=0x0001)
+    counts = [d[3] for d in w.dwells]
+    assert max(counts) < 8 * eye.dwell_cycles(10, 0) * 0.4
+
+
+def test_statistics_agree_with_replay():
+    chan = channel.generate(6)
+    stats = eye.Statistics(chan)
+    rows = eye.window_rows(10)
+    for coef in ((0, 0, 40, 0), (0, -4, 40, 0), (2, -12, 30, -4)):
+        record = frontend.constant_record(chan, coef, 5, 300, rows)
+        exact = eye.replay(record, 300, 10)
+        model = stats.window(coef, 10)
+        assert np.all(np.abs(np.array(exact.heights) - model.heights) <= 2), (coef, exact.heights, model.heights)
+
+
+def test_record_rows_anywhere_match_the_full_record():
+    chan = channel.generate(11)
+    coef = (0, -6, 38, 0)
+    full = frontend.record(chan, frontend.training_levels(200), np.tile(coef, (200, 1)), np.zeros(200), 3)
+    part = frontend.constant_record(chan, coef, 3, 120, 60)
+    assert np.array_equal(full["samples"][120:180], part["samples"])
+    assert np.array_equal(full["dec"][120:180], part["dec"])
+
+
+def test_case_files_are_current():
+    from . import gen_cases
+    for index in range(channel.CHANNELS):
+        written = channel.read(gen_cases.channel_path(f"ch{index + 1:02d}"))
+        made = channel.generate(index)
+        assert (written.pulse_pre, written.pulse, written.xtalk, written.noise_mul, written.xtalk_offset) == (
+            made.pulse_pre, made.pulse, made.xtalk, made.noise_mul, made.xtalk_offset)
+    lines = (gen_cases.CASES / "eye" / "ch01.txt").read_text().splitlines()
+    assert lines == gen_cases.eye_cases(channel.generate(0))
