@@ -52,8 +52,14 @@ module blt_framer_checker (
   a_gate_open_before_framer :
   assert property (@(posedge clk) disable iff (!rst_n) starting_q |-> gate_enable);
 
+  // The first edge out of reset still shows the reset value, so the check
+  // starts from the second.
   a_mission_follows_mux :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 tx_mission == !$past(framing_q));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> tx_mission == !$past(
+      framing_q
+  ));
 
   a_steady_pcs_gated :
   assert property (@(posedge clk) disable iff (!rst_n) tx_mission && $past(
