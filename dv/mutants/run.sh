@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+set -u
+table=$1
+out=$2
+shift 2
+: "${SIM_RUN:?simulator command template not set}"
+export SIM_RUN OUT=$out UNITS=" $* " LIMIT=${MUTANT_TIMEOUT:-900} ROOT=$PWD
+mkdir -p "$out"
+
+# A copy of the tree with its own rtl/, so that the test's file lists find the copy
+make_copy() {
+  rm -rf "$1" && mkdir -p "$1" && cp -r "$ROOT/rtl" "$1/rtl"
+  for entry in "$ROOT"/*; do
+    case ${entry##*/} in rtl | build) ;; *) ln -s "$entry" "$1/${entry##*/}" ;; esac
+  done
+}
+
+# Result of one test in one copy: pass, fail, no-verdict or timeout
+run_test() {
+  local dir=$1 name=$2 line list status
+  for list in dv/unit/units.list dv/tests/tests.list; do
+    line=$(awk -v name="$name" '!/^[ \t]*(#|$)/ { first = ($1 == "xfail") ? $2 : $1; if (first == name) { print; exit } }' "$list")
+    [ -n "$line" ] && break
+  done
+  [ -n "$line" ] || { echo no-test; return; }
+  echo "$line" > "$dir/test.list"
+  (cd "$dir" && timeout -k 10 "$LIMIT" bash dv/run_tests.sh test.list out > run.log 2>&1)
+  status=$?
+  if [ $status -eq 124 ] || [ $status -eq 137 ]; then echo timeout
+  elif grep -q '^pass ' "$dir/out/results.txt"; then echo pass
+  elif grep -q 'PASSED\|FAILED' "$dir/$(awk '{ print $NF }' "$dir/out/results.txt")"; then echo fail
+  else echo no-verdict; fi
+}
+
+run_row() {
+  local id=$1 unit=$2 file=$3 line=$4 test=$9 waiver=${10} dir=$OUT/$1 base result target
+  case $UNITS in "  " | *" $unit "*) ;; *) return ;; esac
+  base=$(cat "$OUT/base/$test/result" 2>/dev/null)
+  make_copy "$dir"
+  target=$(OLD=$5 awk -v line="$line" '{ code = $0; sub(/[ \t]*\/\/.*$/, "", code); gsub(/^[ \t]+/, "", code)
+    if (code == ENVIRON["OLD"]) { hits[++count] = NR; if (NR == line) exact = NR } }
+    END { if (exact) print exact; else if (count == 1) print hits[1] }' "$ROOT/$file")
+  if [ "$base" != pass ]; then result=no-baseline
+  elif [ -z "$target" ]; then result=gone
+  else
+    OLD=$5 NEW=$6 awk -v line="$target" 'NR == line { at = index($0, ENVIRON["OLD"])
+      $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"])) } { print }' \
+      "$ROOT/$file" > "$dir/$file"
+    case $(run_test "$dir" "$test") in
+      pass) [ "$waiver" = - ] && result=survived || result=waived ;;
+      fail) result=killed ;;
+      no-verdict) result=no-build ;;
+      *) result=timeout ;;
+    esac
+  fi
+  printf '%-11s %-4s %-10s %-15s %s:%s\n' "$result" "$id" "$unit" "$test" "$file" "${target:-$line}"
+}
+
+row_line() {
+  local row
+  IFS=$'\t' read -ra row <<< "$1"
+  run_row "${row[@]}"
+}
+export -f make_copy run_test run_row row_line
+
+# Every selected test must pass on the unchanged copy first
+rows=$(grep -v '^#' "$table" | tail -n +2)
+echo "$rows" | awk -F'\t' -v units="$UNITS" 'units == "  " || index(units, " " $2 " ") { found = 1 } END { exit !found }' \
+  || { echo "no rows for units:$UNITS"; exit 1; }
+echo "$rows" | awk -F'\t' -v units="$UNITS" 'units == "  " || index(units, " " $2 " ") { print $9 }' | sort -u \
+  | xargs -P "${JOBS:-8}" -I{} bash -c 'make_copy "$OUT/base/$1" && run_test "$OUT/base/$1" "$1" > "$OUT/base/$1/result"
+      echo "baseline $(cat "$OUT/base/$1/result") $1"' _ {}
+
+echo "$rows" | xargs -P "${JOBS:-8}" -d '\n' -I{} bash -c 'row_line "$1"' _ {} | sort -b -k2,2 | tee "$out/results.txt"
+
+waived=$(echo "$rows" | awk -F'\t' '$10 != "-"' | wc -l)
+[ "$waived" -le 2 ] || echo "$waived rows waived, at most 2 are allowed"
+echo "$(grep -c '^killed' "$out/results.txt") killed, $(grep -vc '^killed\|^waived' "$out/results.txt") not killed"
+[ "$waived" -le 2 ] && [ -s "$out/results.txt" ] && ! grep -qv '^killed\|^waived' "$out/results.txt"
