@@ -138,6 +138,9 @@ module blt_hill_climber_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) done |-> (!busy && (reason != HCL_RUNNING)))
   else $error("climber: done without a reason or while busy");
 
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> (reason == HCL_RUNNING))
+  else $error("climber: reason %0d reported while running", reason);
+
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done)
   else $error("climber: done longer than one cycle");
 
