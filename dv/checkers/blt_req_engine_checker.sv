@@ -1,0 +1,123 @@
+module blt_req_engine_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        frame_good,
+    input logic [15:0] rx_sts_field,
+    input logic        start_init,
+    input logic        start_blind,
+    input logic        go_idle,
+    input logic        cmd_valid,
+    input logic        cmd_ready,
+    input logic        res_valid,
+    input logic [ 2:0] res_code,
+    input logic [15:0] tx_req_field,
+    input logic [ 2:0] state,
+    input logic        busy,
+    input logic        fail,
+    input logic        handshake_pulse
+);
+
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_READY = 3'd3;
+  localparam logic [2:0] ST_SEND = 3'd4;
+  localparam logic [2:0] ST_HOLD = 3'd5;
+  localparam logic [2:0] RES_FAILED = 3'd4;
+
+  // REQUEST FIELD DECODE
+  logic [3:0] tap_active;
+  logic       reserved_level;
+  logic [2:0] active_count;
+
+  always_comb begin
+    reserved_level = 1'b0;
+    for (int tap = 0; tap < 4; tap++) begin
+      tap_active[tap] = tx_req_field[2*tap+:2] != 2'b00;
+      if (tx_req_field[2*tap+:2] == 2'b11) reserved_level = 1'b1;
+    end
+    active_count = 3'(tap_active[0]) + 3'(tap_active[1]) + 3'(tap_active[2]) + 3'(tap_active[3]) +
+        3'(tx_req_field[8]);
+  end
+
+  wire accept = cmd_valid && cmd_ready;
+  wire control = start_init || start_blind || go_idle;
+
+  // ONE REQUEST OUTSTANDING
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) active_count <= 3'd1);
+
+  a_no_reserved_level :
+  assert property (@(posedge clk) disable iff (!rst_n) !reserved_level && tx_req_field[15:11] == 5'd0);
+
+  a_preset_index_only_with_preset :
+  assert property (@(posedge clk) disable iff (!rst_n) !tx_req_field[8] |-> tx_req_field[10:9] == 2'd0);
+
+  a_no_command_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> !busy);
+
+  a_accept_sets_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && !control |=> busy);
+
+  a_request_only_in_send :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_count != 3'd0 |-> state == ST_SEND || state == 3'd1);
+
+  // A retry keeps the same level going out, so no new edge is made.
+  a_level_steady_in_send :
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_SEND && $past(
+      state
+  ) == ST_SEND |-> tx_req_field == $past(
+      tx_req_field
+  ));
+
+  // RESULTS
+  a_result_ends_command :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> !busy);
+
+  a_reply_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_code != RES_FAILED |-> $past(
+      state
+  ) == ST_HOLD);
+
+  a_reply_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_code != RES_FAILED |-> state == ST_READY || state == ST_IDLE);
+
+  a_handshake_with_reply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handshake_pulse |-> res_valid && res_code != RES_FAILED);
+
+  a_fail_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) fail |-> state == ST_IDLE);
+
+  // The initial hold outlasts the round trip, so no reply reaches ready.
+  a_quiet_partner_in_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_good && state == ST_READY && $past(
+      state
+  ) == ST_READY |-> rx_sts_field[7:0] == 8'h00);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {cmd_ready, res_valid, busy, fail, state, tx_req_field}
+  ));
+
+endmodule
+
+bind blt_req_engine blt_req_engine_checker u_blt_req_engine_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .frame_good     (frame_good),
+    .rx_sts_field   (rx_sts_field),
+    .start_init     (start_init),
+    .start_blind    (start_blind),
+    .go_idle        (go_idle),
+    .cmd_valid      (cmd_valid),
+    .cmd_ready      (cmd_ready),
+    .res_valid      (res_valid),
+    .res_code       (res_code),
+    .tx_req_field   (tx_req_field),
+    .state          (state),
+    .busy           (busy),
+    .fail           (fail),
+    .handshake_pulse(handshake_pulse)
+);

@@ -1,0 +1,199 @@
+module blt_responder_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        frame_good,
+    input logic [15:0] rx_req_field,
+    input logic [27:0] cfg_tap_min,
+    input logic [27:0] cfg_tap_max,
+    input logic [ 8:0] cfg_sum_max,
+    input logic [27:0] coef,
+    input logic        coef_valid,
+    input logic [ 7:0] tap_status
+);
+
+  localparam logic [1:0] STS_NOT_UPD = 2'b00;
+  localparam logic [1:0] STS_UPDATED = 2'b01;
+  localparam logic [1:0] STS_MINIMUM = 2'b10;
+  localparam logic [1:0] STS_MAXIMUM = 2'b11;
+
+  function automatic int value(input logic [27:0] bus, input int tap);
+    return int'($signed(bus[7*tap+:7]));
+  endfunction
+
+  function automatic int magnitude(input int v);
+    return (v < 0) ? -v : v;
+  endfunction
+
+  // OWN COPY OF THE LAST GOOD REQUEST
+  logic       known_q;
+  logic [7:0] level_q;
+  logic       preset_q;
+  logic [3:0] edge_now;
+  logic       preset_edge_now;
+  logic [7:0] level_now;
+
+  always_comb begin
+    for (int tap = 0; tap < 4; tap++) begin
+      level_now[2*tap+:2] = (rx_req_field[2*tap+:2] == 2'b11) ? 2'b00 : rx_req_field[2*tap+:2];
+      edge_now[tap] = known_q && level_q[2*tap+:2] == 2'b00 && level_now[2*tap+:2] != 2'b00 &&
+          !rx_req_field[8];
+    end
+    preset_edge_now = known_q && rx_req_field[8] && !preset_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_q  <= 1'b0;
+      level_q  <= 8'h00;
+      preset_q <= 1'b0;
+    end else if (frame_good) begin
+      known_q  <= 1'b1;
+      level_q  <= level_now;
+      preset_q <= rx_req_field[8];
+    end
+  end
+
+  // EDGES OFFERED AND STEPS TAKEN
+  // Outputs change two cycles after the frame-good pulse.
+  logic [3:0] edge_s1, edge_s2;
+  logic preset_s1, preset_s2;
+  logic good_s1, good_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_s1   <= 4'h0;
+      edge_s2   <= 4'h0;
+      preset_s1 <= 1'b0;
+      preset_s2 <= 1'b0;
+      good_s1   <= 1'b0;
+      good_s2   <= 1'b0;
+    end else begin
+      edge_s1   <= frame_good ? edge_now : 4'h0;
+      edge_s2   <= edge_s1;
+      preset_s1 <= frame_good && preset_edge_now;
+      preset_s2 <= preset_s1;
+      good_s1   <= frame_good;
+      good_s2   <= good_s1;
+    end
+  end
+
+  logic [27:0] coef_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) coef_q <= 28'd0;
+    else coef_q <= coef;
+  end
+
+  logic [3:0] stepped;
+  logic [3:0] moved;
+  int running[0:4];
+  logic [3:0] sum_full;
+
+  always_comb begin
+    running[0] = 0;
+    for (int tap = 0; tap < 4; tap++) running[0] += magnitude(value(coef_q, tap));
+    for (int tap = 0; tap < 4; tap++) begin
+      moved[tap] = coef[7*tap+:7] != coef_q[7*tap+:7];
+      stepped[tap] = moved[tap] && !preset_s2;
+      sum_full[tap] = running[tap] >= int'(cfg_sum_max);
+      running[tap+1] = running[tap] + magnitude(value(coef, tap)) - magnitude(value(coef_q, tap));
+    end
+  end
+
+  int steps_taken;
+  int edges_offered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      steps_taken   <= 0;
+      edges_offered <= 0;
+    end else begin
+      steps_taken   <= steps_taken + $countones(stepped);
+      edges_offered <= edges_offered + $countones(edge_s2);
+    end
+  end
+
+  // An edge is applied at most once, and only an edge moves a tap.
+  a_step_only_on_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) (stepped & ~edge_s2) == 4'h0);
+
+  a_steps_within_edges :
+  assert property (@(posedge clk) disable iff (!rst_n) steps_taken <= edges_offered);
+
+  a_no_change_between_frames :
+  assert property (@(posedge clk) disable iff (!rst_n) !good_s2 |-> coef == coef_q &&
+      tap_status == $past(
+      tap_status
+  ) && coef_valid == $past(
+      coef_valid
+  ));
+
+  a_invalid_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !coef_valid |-> coef == 28'd0 && tap_status == 8'h00);
+
+  generate
+    for (genvar tap = 0; tap < 4; tap++) begin : g_tap
+      wire signed [6:0] present = coef[7*tap+:7];
+      wire signed [6:0] previous = coef_q[7*tap+:7];
+      wire signed [6:0] limit_min = cfg_tap_min[7*tap+:7];
+      wire signed [6:0] limit_max = cfg_tap_max[7*tap+:7];
+      wire [1:0] status = tap_status[2*tap+:2];
+
+      // A step moves by one code, stays within the tap limits and says updated.
+      a_step_size :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stepped[tap] |-> (present == previous + 7'sd1 || present == previous - 7'sd1) && status == STS_UPDATED);
+
+      a_step_within_limits :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stepped[tap] |-> present >= limit_min && present <= limit_max);
+
+      a_step_within_sum :
+      assert property (@(posedge clk) disable iff (!rst_n) stepped[tap] && magnitude(
+          int'(present)
+      ) > magnitude(
+          int'(previous)
+      ) |-> running[tap+1] <= int'(cfg_sum_max));
+
+      // Maximum or minimum only at a limit or with the running sum at SUM_MAX.
+      a_maximum_at_limit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          good_s2 && edge_s2[tap] && status == STS_MAXIMUM |->
+          !moved[tap] && (previous >= limit_max || (previous >= 0 && sum_full[tap])));
+
+      a_minimum_at_limit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          good_s2 && edge_s2[tap] && status == STS_MINIMUM |->
+          !moved[tap] && (previous <= limit_min || (previous <= 0 && sum_full[tap])));
+
+      a_refusal_only_on_edge :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          good_s2 && (status == STS_MAXIMUM || status == STS_MINIMUM) && !edge_s2[tap] |->
+          status == $past(
+          tap_status[2*tap+:2]
+      ));
+
+      a_preset_updates :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          preset_s2 |-> coef_valid && status == STS_UPDATED);
+    end
+  endgenerate
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({coef, coef_valid, tap_status}));
+
+endmodule
+
+bind blt_responder blt_responder_checker u_blt_responder_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .frame_good  (frame_good),
+    .rx_req_field(rx_req_field),
+    .cfg_tap_min (cfg_tap_min),
+    .cfg_tap_max (cfg_tap_max),
+    .cfg_sum_max (cfg_sum_max),
+    .coef        (coef),
+    .coef_valid  (coef_valid),
+    .tap_status  (tap_status)
+);
