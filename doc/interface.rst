@@ -70,7 +70,7 @@ port                dir    width  domain  description
 ``drv_cm1``         out    7      tx      driver c(-1)
 ``drv_c0``          out    7      tx      driver c(0)
 ``drv_cp1``         out    7      tx      driver c(+1)
-``drv_load``        out    1      tx      one-cycle strobe in the first cycle of new driver values
+``drv_load``        out    1      tx      one-cycle strobe in the first cycle of changed driver values
 ``tx_mission``      out    1      tx      the transmit mux selects the PCS and the framer is gated
 ==================  =====  =====  ======  ====================================================
 
@@ -380,7 +380,8 @@ that the transmit side may be sampling.
 The transmit side synchronizes the toggle through two flops and captures the
 bundle on a change. The driver registers load from a captured bundle with the
 load flag set three cycles after capture, with ``drv_load`` in the first cycle
-of the new values. The receive reset is carried into the transmit domain as a
+of the new values. A load of the values the driver already holds gives no
+strobe. The receive reset is carried into the transmit domain as a
 level through a two-flop synchronizer. While that level is asserted the
 captured bundle is held cleared (mode idle, load flag 0) and any pending
 driver load is cancelled, so the driver keeps either the old or the new

@@ -113,7 +113,8 @@ module blt_bundle_capture (
         pending_q[stage] <= pending_q[stage-1] & receive_running;
       end
 
-      drv_load_q <= load_now;
+      // A reload of the values already held gives no strobe.
+      drv_load_q <= load_now & (coef_q != drv_coef_q);
       if (load_now) begin
         drv_coef_q <= coef_q;
       end

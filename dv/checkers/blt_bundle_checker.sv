@@ -125,7 +125,9 @@ module blt_bundle_capture_checker (
   // DRIVER LOAD
   a_load_after_capture :
   assert property (@(posedge clk) disable iff (!rst_n)
-      capture && bundle[LOAD_BIT] ##1 receive_running [* DRV_LOAD_DELAY] |=> drv_load);
+      capture && bundle[LOAD_BIT] ##1 receive_running [* DRV_LOAD_DELAY] |=> drv_load || drv_coef == $past(
+      drv_coef
+  ));
 
   a_load_has_capture :
   assert property (@(posedge clk) disable iff (!rst_n) drv_load |-> $past(
