@@ -41,6 +41,7 @@ DRAWS = [
     ["deframer", "framer"],
     ["eye"],
     ["climber"],
+    ["req_engine", "responder"],
 ]
 
 # Catching test of each file's rows
@@ -56,11 +57,16 @@ TESTS = {
     "rtl/blt_eye_capture.v": "eye",
     "rtl/blt_adder_tree.v": "eye",
     "rtl/blt_hill_climber.v": "climber",
+    "rtl/blt_req_engine.v": "hs_case",
+    "rtl/blt_responder.v": "hs_case",
 }
 
 # Rows whose fault shows in another test than their file's
 ROW_TESTS = {
     "M01": "retrain",  # slot launch while the deframer clock is gated in mission
+    "M17": "silent_partner",  # request time-outs and failed results
+    "M18": "restart_causes",  # commands accepted in ready come from the climber
+    "M22": "offset_sweep",  # our responder serves preset 2
 }
 
 HEADER = [

@@ -32,6 +32,15 @@ run_test() {
   else echo no-verdict; fi
 }
 
+# A waiver stands only while its proof, dv/mutants/proof/<id>_*.sby, passes on the unchanged tree
+prove_row() {
+  local proof
+  proof=$(cd "$ROOT" && ls dv/mutants/proof/"${1,,}"_*.sby 2>/dev/null | head -n 1)
+  [ -n "$proof" ] || { echo "no proof for $1" > "$OUT/$1/proof.log"; return 1; }
+  (cd "$ROOT" && timeout -k 10 "$LIMIT" sby -f -d "$OUT/$1/proof" "$proof" > "$OUT/$1/proof.log" 2>&1) \
+    && grep -q 'DONE (PASS' "$OUT/$1/proof.log"
+}
+
 run_row() {
   local id=$1 unit=$2 file=$3 line=$4 test=$9 waiver=${10} dir=$OUT/$1 base result target
   case $UNITS in "  " | *" $unit "*) ;; *) return ;; esac
@@ -47,7 +56,10 @@ run_row() {
       $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"])) } { print }' \
       "$ROOT/$file" > "$dir/$file"
     case $(run_test "$dir" "$test") in
-      pass) [ "$waiver" = - ] && result=survived || result=waived ;;
+      pass)
+        if [ "$waiver" = - ]; then result=survived
+        elif prove_row "$id"; then result=waived
+        else result=unproved; fi ;;
       fail) result=killed ;;
       no-verdict) result=no-build ;;
       *) result=timeout ;;
@@ -61,7 +73,7 @@ row_line() {
   IFS=$'\t' read -ra row <<< "$1"
   run_row "${row[@]}"
 }
-export -f make_copy run_test run_row row_line
+export -f make_copy run_test prove_row run_row row_line
 
 # Every selected test must pass on the unchanged copy first
 rows=$(grep -v '^#' "$table" | tail -n +2)
