@@ -24,7 +24,7 @@ SYNTH_UNITS     = blt_framer blt_bundle_launch blt_bundle_capture blt_deframer b
 # One line a report section: start, end, slack and cells on the path.
 SYNTH_PATHS = awk '/^=== /{section=$$2" "$$3} /^Endpoint/{end=$$2; sub(/,$$/,"",end); slack=$$4} \
 	/^Startpoint/{start=$$2; sub(/,$$/,"",start); depth=0} / -> / && !/\/CLK -> /{depth++} \
-	/slack \((met|VIOLATED)\)/{printf "%-22s %-52s %-58s %9s %4d\n", section, start, end, slack, depth}'
+	/slack \((met|violated|VIOLATED)\)/{printf "%-22s %-52s %-58s %9s %4d\n", section, start, end, slack, depth}'
 
 # $(1): top, $(2): file list, $(3): constraints, $(4): output folder
 define synth_run
