@@ -1,0 +1,1 @@
+bind blt_top blt_top_checker u_top_checker (.*);

@@ -1,0 +1,3 @@
++incdir+rtl/include
+dv/tb/blt_partner.sv
+dv/tb/tb_partner_loop.sv
