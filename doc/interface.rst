@@ -191,7 +191,10 @@ that would have been word 0, and only then do the framer and PRBS clock-gate
 enables fall. Returning to training, the enables rise, the word counter
 restarts at word 0 with the PRBS at its seed, and the mux selects the framer
 at that word. A training frame is therefore never cut short, and the
-serializer sees whole frames between PCS words. ``tx_mission`` is 1 exactly
+serializer sees whole frames between PCS words. ``tx_mission`` reports the
+mux, not the supervisor, so it is also 1 while the captured mode is idle, after
+a reset and before the first bundle arrives (``rx_mission`` gives the
+supervisor's mission state). ``tx_mission`` is 1 exactly
 while the mux selects the PCS. While the transmit domain is in reset the
 serializer port drives level 0 (gray 00) on every lane.
 
@@ -300,8 +303,16 @@ hold    sends hold, waits for a good frame whose status for the tap (all
 
 Every training start and restart enters init (through blind when the restart
 cause was lock not acquired or lock lost). The recovery index is 0 after a
-receive-domain reset and advances by one, modulo 4, after every blind pass, so
-repeated lock failures step through the partner's presets.
+receive-domain reset and advances by one, modulo 4, after every blind pass,
+skipping presets marked in the hill climber's lock-breaking mask, so repeated
+lock failures step through the partner's presets. When all four are marked the
+index advances as if none were.
+
+HOLD_MIN must cover the round trip from our first hold frame to a partner
+frame that answers it. That is about 77 + 2L cycles, where L is the one-way
+latency of the serializer, channel and front end, so the default of 8 slots
+covers L up to 9 cycles. BLIND_SLOTS must be at least HOLD_MIN, and
+LOCK_TIMEOUT must exceed twice BLIND_SLOTS plus LOCK_GOOD frames.
 
 The result of a tap request is the status seen in send: updated, minimum or
 maximum. The result of a preset request is updated. It is reported when hold
@@ -341,7 +352,7 @@ cause                                       training  local done  wait  mission
 request engine failed                       yes       --          --    --
 lock not acquired within LOCK_TIMEOUT       yes       no          no    --
 lock lost                                   yes       no          no    --
-training timer (TRAIN_TIMEOUT x 1024 slots) yes       no          no    --
+training timer (TRAIN_TIMEOUT)              yes       no          no    --
 local-done timer with partner READY unseen  --        yes         --    --
 good frame with partner READY 0             --        --          yes   --
 PCS link fault held FAULT_SLOTS (FAULT_EN)  --        --          --    yes
@@ -354,7 +365,17 @@ the count exceeds MAX_RESTARTS the supervisor enters failed instead. START
 from idle or failed clears the count. STOP returns to idle from any state.
 When several causes meet in one cycle one restart is counted and the cause
 recorded is the highest in the table order above, software taking precedence
-over all. The wait is longer than the worst skew between the two sides'
+over all. A request-engine failure while the deframer has not been locked
+since the last training start or restart is recorded as lock not acquired, so
+the restart runs a blind pass. The lock timer starts at every training start
+and restart and stops at lock.
+
+The training timer must exceed the whole climb, about the window budget times
+44 dwells of ``settle + 2^(n - 1 + scale) + 8`` cycles, plus the handshakes. Its
+default of 64 units (about 12.6 M cycles) covers n up to 12 at scale 0, and
+software programs it longer for larger n. The local-done timer counts slots
+since the last good frame, so it restarts training only when the partner has
+stopped framing, not when the partner is still training. The wait is longer than the worst skew between the two sides'
 handovers, so WAIT_SLOTS must be at least 4.
 
 All timers count frame slots, which are 12 receive cycles from a free-running
@@ -372,8 +393,9 @@ The receive side launches a bundle by loading its registers and toggling one
 toggle flop. It launches three cycles after every frame-end pulse, and, while
 the deframer is neither candidate nor locked, every 12 cycles from a
 free-running slot. Two launches are never closer than 12 cycles. The load flag
-is 1 when the coefficients changed since the last launch, or on the first
-launch after a transmit-domain reset when the coefficients are valid. The
+is 0 while the responder's coefficients are not valid. While they are valid it
+is 1 when they changed since the last launch, and on the first launch after a
+transmit-domain reset. The
 bundle data registers are not reset, so a receive reset never disturbs data
 that the transmit side may be sampling.
 
@@ -433,15 +455,15 @@ cycle  event                                                     limit
 <= 13  toggle through the two-flop synchronizer and edge detect  13
        (3 transmit cycles + 1 for phase)
 <= 14  bundle in the capture register                            14
->= 21  the second frame's fields sampled by the framer (see
+>= 20  the second frame's fields sampled by the framer (see
        below)
 =====  ========================================================  ==========
 
-The first frame that starts at the serializer port after cycle 0 starts no
-earlier than cycle 1, so the second starts no earlier than cycle 13 at the
-port. The framer has one output register, so that frame's word 0 is in the
-framer at cycle 12 and its word 8 ends at cycle 21, when the fields are
-sampled. The slack is 21 - 14 = 7 cycles, against the 3 required.
+The first frame that starts at the serializer port after cycle 0 may start a
+fraction of a cycle after it, so the second starts no earlier than cycle 12 at
+the port. The framer has one output register, so that frame's word 0 is in
+the framer from cycle 11 and its word 8 ends at cycle 20, when the fields are
+sampled. The slack is 20 - 14 = 6 cycles, against the 3 required.
 
 Registers
 ---------
@@ -477,13 +499,14 @@ offset  name             type  fields
                                climber done
 0x014   IRQ_ENABLE       RW    same bits (0)
 0x018   RESTART_CFG      RW    [3:0] MAX_RESTARTS (8)
-0x020   TRAIN_TIMER      RW    [15:0] TRAIN_TIMEOUT in units of 1,024 slots (64)
+0x020   TRAIN_TIMER      RW    [15:0] TRAIN_TIMEOUT in units of 16,384 slots (64)
 0x024   LOCK_TIMER       RW    [15:0] LOCK_TIMEOUT slots (256)
 0x028   REQ_TIMER        RW    [15:0] REQ_TIMEOUT slots (32), [19:16]
                                REQ_RETRIES (3)
 0x02C   HOLD_CFG         RW    [7:0] HOLD_MIN slots (8), [15:8] BLIND_SLOTS (8),
                                [23:16] WAIT_SLOTS (16)
-0x030   DONE_TIMER       RW    [15:0] DONE_TIMEOUT slots (4096)
+0x030   DONE_TIMER       RW    [15:0] DONE_TIMEOUT slots without a good frame
+                               (4096)
 0x034   FAULT_TIMER      RW    [15:0] FAULT_SLOTS (16)
 0x038   LOCK_CFG         RW    [3:0] LOCK_GOOD (3), [7:4] LOSS_BAD (4)
 0x040   TAP_LIMIT0..3    RW    one word per tap at 0x040 + 4t: [6:0] minimum,
@@ -620,12 +643,15 @@ value. The window runs eye 0 upper, eye 0 lower, eye 1 upper, eye 1 lower, eye
 minimum is the least of the three, and the worst eye is the lowest index with
 the minimum height.
 
-When the minimum is 0 the window adds two dwells on the worst eye at
-``m = (u + l) >> 1`` (arithmetic shift), the first counting the upper-edge
-class and the second the lower-edge class. The closed-eye figure is the sum of
-their hits, saturated at 2^24 - 1. It is 0 when the minimum height is above 0.
-The figure falls as a closed eye opens, so it ranks settings where every
-height reads 0.
+When the minimum is 0 the window adds two dwells on the worst eye ``w``. The
+first is at ``u_w + 4`` and counts the upper-edge class, the second is at
+``l_w - 4`` and counts the lower-edge class, each code clamped to -64 to 63.
+The closed-eye figure is the sum of their hits, saturated at 2^24 - 1, and is
+0 when the minimum height is above 0. A closed eye has its edges at the data
+threshold, because the classes are taken by decision, so the figure counts the
+symbols of the two levels that lie within about four codes of the threshold.
+It falls as a closed eye opens, so it ranks settings where every height reads
+0.
 
 Ownership follows the supervisor: the hill climber in training, the
 background monitor in mission, software in idle.

@@ -55,3 +55,5 @@ localparam [1:0]   HCL_CONVERGED  = 2'd1;
 localparam [1:0]   HCL_WIN_BUDGET = 2'd2;
 localparam [1:0]   HCL_HS_BUDGET  = 2'd3;
 localparam integer HCL_START_STEP = 2;
+localparam integer EYE_CLOSED_OFFSET = 4;             // closed-eye dwells beyond the edges found
+localparam integer TRAIN_TIMER_UNIT_LOG2 = 14;        // training timer counts units of 16,384 slots
