@@ -121,12 +121,23 @@ module blt_bundle_capture (
     end
   end
 
+  // TRANSMIT READY
+  reg ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
   // OUTPUTS
   assign cap_req  = req_q;
   assign cap_sts  = sts_q;
   assign cap_mode = mode_q;
   assign drv_coef = drv_coef_q;
   assign drv_load = drv_load_q;
-  assign tx_ready = rst_n;
+  assign tx_ready = ready_q;
 
 endmodule

@@ -160,7 +160,9 @@ module blt_bundle_capture_checker (
       !rst_n && reset_seen |-> drv_coef == PRESET0 && !drv_load && !tx_ready);
 
   a_ready_after_reset :
-  assert property (@(posedge clk) tx_ready == rst_n);
+  assert property (@(posedge clk) !rst_n |-> !tx_ready);
+
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> tx_ready);
 
 endmodule
 
