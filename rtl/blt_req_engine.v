@@ -26,7 +26,8 @@ module blt_req_engine (
     input  wire [15:0] cfg_req_timeout,
     input  wire [ 3:0] cfg_req_retries,
     input  wire [ 7:0] cfg_hold_min,
-    input  wire [ 7:0] cfg_blind_slots
+    input  wire [ 7:0] cfg_blind_slots,
+    input  wire [ 3:0] lock_mask
 );
 
   // The shared constants are not all used in every unit.
@@ -94,6 +95,23 @@ module blt_req_engine (
   wire timer_expired = waiting && slot_tick && (timer_q == {TIMER_W{1'b0}});
   wire retry_left = (retries_q < cfg_req_retries);
   wire accept = cmd_valid && cmd_ready;
+  // RECOVERY PRESET
+  // The first preset at or after the recovery index that has not broken lock,
+  // or the index itself when all four have.
+  reg [1:0] recovery_pick;
+  reg [1:0] candidate;
+  integer offset;
+
+  always @(*) begin
+    recovery_pick = recovery_q;
+    for (offset = 3; offset >= 0; offset = offset - 1) begin
+      candidate = recovery_q + offset[1:0];
+      if (!lock_mask[candidate]) begin
+        recovery_pick = candidate;
+      end
+    end
+  end
+
   wire control = go_idle || start_blind || start_init;
 
   // A zero slot count acts as one slot.
@@ -201,6 +219,7 @@ module blt_req_engine (
               end else if (!blind_preset_q) begin
                 blind_preset_q <= 1'b1;
                 count_q        <= blind_slots;
+                recovery_q     <= recovery_pick;
               end else begin
                 blind_preset_q <= 1'b0;
                 recovery_q     <= recovery_q + 1'b1;

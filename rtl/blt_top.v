@@ -389,7 +389,8 @@ module blt_top #(
       .cfg_req_timeout(blt_reg_cfg_req_timeout),
       .cfg_req_retries(blt_reg_cfg_req_retries),
       .cfg_hold_min   (blt_reg_cfg_hold_min),
-      .cfg_blind_slots(blt_reg_cfg_blind_slots)
+      .cfg_blind_slots(blt_reg_cfg_blind_slots),
+      .lock_mask      (blt_hcl_lock_mask)
   );
 
   // SUPERVISOR
