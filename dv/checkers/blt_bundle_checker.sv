@@ -151,7 +151,7 @@ module blt_bundle_capture_checker (
   // RESET VALUES
   // Checked from the second edge in reset, because a simulator that starts at
   // 0 gives the reset no falling edge before the first clock.
-  logic reset_seen;
+  logic reset_seen = 1'b0;  // also under a random initial state
 
   always_ff @(posedge clk) reset_seen <= !rst_n;
 
@@ -160,9 +160,7 @@ module blt_bundle_capture_checker (
       !rst_n && reset_seen |-> drv_coef == PRESET0 && !drv_load && !tx_ready);
 
   a_ready_after_reset :
-  assert property (@(posedge clk) !rst_n |-> !tx_ready);
-
-  assert property (@(posedge clk) rst_n && $past(rst_n) |-> tx_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> tx_ready);
 
 endmodule
 

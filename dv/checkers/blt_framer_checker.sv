@@ -69,7 +69,7 @@ module blt_framer_checker (
   // RESET WORD
   // Checked from the second edge in reset, because a simulator that starts at
   // 0 gives the reset no falling edge before the first clock.
-  logic reset_seen;
+  logic reset_seen = 1'b0;  // also under a random initial state
 
   always_ff @(posedge clk) reset_seen <= !rst_n;
 
