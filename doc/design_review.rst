@@ -1,0 +1,184 @@
+Design review
+=============
+
+The plan was reviewed three times by readers who had only the requirements
+and the plan. The third review covered the changes made for the second. They worked concrete cases through it and reported the faults they could
+show. Each fault is listed below with the fix that went into the
+specification and the test, checker or run that covers it. Test names are
+the first column of the test lists (``dv/tests/tests.list``,
+``dv/tests/train.list``, ``dv/unit/units.list``), and a row that names
+``make model`` refers to the Murphi models of the request/status protocol.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-01
+     - A preset is requested with every tap at hold, so no tap request returns to hold and the preset status never clears. The engine times out and training restarts for ever.
+     - critical
+     - A preset edge sets all four tap statuses to updated until the preset bit returns to 0. The engine waits on all four taps.
+     - ``hs_case`` (presets), ``make model``
+   * - DR-02
+     - Maximum is reported both for a step that lands on the limit and for a refused step, so the climber ends one code away from the setting it measured.
+     - high
+     - Updated means applied, even onto a limit. Maximum and minimum mean refused with the coefficient unchanged. The climber counts only updated replies.
+     - ``hs_case`` (limits, sum), the top-level checker's status rule, ``partner_max``
+   * - DR-03
+     - The two sides hand over up to three frames apart. The later side sees frame loss and restarts against a partner already in mission.
+     - high
+     - From local done, lock loss and the training timer no longer restart. The wait counts local frame periods and exceeds the worst skew.
+     - ``handover``
+   * - DR-04
+     - Framer gate enables driven from the receive domain either cross unsynchronized or freeze the framer mid-frame, so the mux never reaches the PCS.
+     - high
+     - The transmit domain decides its own gates from the captured mode. The mux switches at word 0 before the enable falls.
+     - ``retrain`` with the serializer frame monitor, ``make elab``
+   * - DR-05
+     - A closed eye reads zero at every neighbouring setting, so the climber stalls on high-loss channels.
+     - med-high
+     - A closed-eye figure breaks ties at zero height. The second review changed how it is measured (R2-5).
+     - ``closed_start``, ``eye`` unit test
+   * - DR-06
+     - hold, increment (CRC bad), increment (good): read as consecutive good frames the edge is lost, and clearing on lock loss double-applies.
+     - high
+     - Edges are taken against the last good frame, whose register survives bad frames, lock loss and restarts and is unknown only after a receive reset.
+     - ``crc_handshake``, ``make model``
+   * - DR-07
+     - A receive reset leaves the toggle unchanged, can corrupt a capture in flight and load it into the driver, and leaves the responder's copy different from the driver.
+     - high
+     - The receive reset, carried into the transmit domain, clears the captured bundle but not the driver. The bundle is resent after either reset. Steps are refused after a receive reset until a preset.
+     - ``rx_reset_sweep``, ``tx_reset_sweep``, crossing checker
+   * - DR-08
+     - After the ready exchange one side restarts and the other, in mission with its deframer gated, never notices.
+     - high
+     - During the wait a good frame with partner ready 0 returns to training. In mission a PCS link fault held for a programmable time restarts.
+     - ``retrain``
+   * - DR-09
+     - A dwell of fixed length decides on the first hit for targets beyond about 2^-14.
+     - critical
+     - The dwell is a power of two tied to the target exponent. CI runs convergence at n = 10.
+     - ``eye`` unit test (n = 20 window), ``eye_match``
+   * - DR-10
+     - Convergence within 80 windows and 250 handshakes is assumed, not counted.
+     - high
+     - Start step 2, last accepted direction first, and presets and partner step fixed so that the model meets the target.
+     - model climb report, ``converge``
+   * - DR-11
+     - A background monitor with staggered stage valids keeps the gate open 62.5% of cycles.
+     - high
+     - The whole eye datapath advances on one 1-in-16 strobe, with settle and dwell counted in strobes.
+     - ``mission_power``, ``eye`` unit test (background duty)
+   * - DR-12
+     - A multi-stage responder and a spacing wait push the reply into the third frame.
+     - medium
+     - A responder of at most two stages and one launch per frame slot, with a cycle table that leaves 7 cycles of slack.
+     - ``reply_latency`` at +200 and -200 ppm
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R2-1
+     - A partner preset that breaks our frame lock can never be left. The engine sends only hold and waits for a status it cannot receive, so every restart ends the same way.
+     - high
+     - A restart caused by lock runs a blind pass: hold, then a preset request without reading status, stepping through the presets on repeated failures. The climber skips presets marked as lock-breaking.
+     - not yet covered by a test
+   * - R2-2
+     - An asynchronous clear of the captured bundle at reset assertion can leave the load flag and sign bit set while other bits are cleared, so the driver loads an out-of-limit value.
+     - high
+     - The receive reset reaches the transmit domain as a synchronized level that clears the capture synchronously and cancels a pending driver load. The driver loads three cycles after capture.
+     - ``rx_reset_sweep``, crossing checker
+   * - R2-3
+     - A free-running launch and a frame-driven launch one cycle apart collapse the toggle pulse, and a coefficient load is lost.
+     - high
+     - Free-running launches stop while the deframer is candidate or locked. Every frame result, good or bad, launches three cycles later.
+     - crossing checker (launch spacing), every top-level test
+   * - R2-4
+     - A stale "not updated" ends the initial hold after one frame, and a preset 2 reply is taken as preset 0's.
+     - high
+     - The engine ignores status for HOLD_MIN slots after it starts sending hold.
+     - ``make model``
+   * - R2-5
+     - The closed-eye figure at the data threshold has no slope for the middle eye, so the climb can converge with the eye closed.
+     - medium
+     - The figure counts hits of both classes at the midpoint between the edges found, which falls as a closed eye opens.
+     - ``closed_start``, ``eye`` unit test
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R3-1
+     - After a blind pass that does not bring lock back, the engine's init times out first, so the next restart is an engine failure without a blind pass and the recovery index stops.
+     - high
+     - An engine failure while the deframer has not been locked since the restart is recorded as lock not acquired, so every such restart runs a blind pass.
+     - not yet covered by a test
+   * - R3-2
+     - Two parts whose presets break lock in both directions at once: each blind preset needs the other side's broken receiver.
+     - high
+     - None yet. Listed in the known issues.
+     - not covered
+   * - R3-3
+     - A receive reset would load the invalid (zero) coefficients into the driver.
+     - high
+     - Already held by the crossing: the load flag is 0 while the coefficients are not valid. The specification now says so.
+     - ``rx_reset_sweep``
+   * - R3-4
+     - The midpoint closed-eye figure is always 0, because a closed eye has both edges at the data threshold.
+     - high
+     - The two closed-eye dwells sit four codes beyond the edges found, so the figure counts the symbols within about four codes of the threshold.
+     - ``closed_start``, ``eye`` unit test, ``eye_match``
+   * - R3-5
+     - The training timer covers about 33 windows and the local-done timer about two, so two parts that converge at different times miss each other's READY.
+     - high
+     - The training timer counts units of 16,384 slots and the specification states the rule for its value. The local-done timer counts slots since the last good frame.
+     - ``converge`` (default timers)
+   * - R3-6
+     - A toggle left at 1 across a transmit reset looks like a change and captures a bundle in motion.
+     - medium
+     - Already held by the capture side: for three cycles after reset the edge register follows the synchronizer without capturing.
+     - ``tx_reset_sweep``, crossing checker
+   * - R3-7
+     - ``tx_mission`` is 1 while the lane is untrained, after a reset.
+     - medium
+     - By design: ``tx_mission`` reports the mux. ``rx_mission`` gives the supervisor's state. The specification now says so.
+     - not applicable
+   * - R3-8
+     - The recovery index can pick a preset already marked as lock-breaking.
+     - medium
+     - The recovery index skips presets in the climber's lock-breaking mask.
+     - ``restart_in_handshake``
+   * - R3-9
+     - HOLD_MIN has no latency budget.
+     - low
+     - The specification states the round trip and the rules relating HOLD_MIN, BLIND_SLOTS and LOCK_TIMEOUT.
+     - ``make model`` (HOLD_MIN against the round trip)
+   * - R3-10
+     - The reply-latency slack is 6 cycles, not 7.
+     - low
+     - The cycle table is corrected.
+     - ``reply_latency`` at +200 and -200 ppm
