@@ -145,9 +145,12 @@ module blt_responder_checker (
       assert property (@(posedge clk) disable iff (!rst_n)
           stepped[tap] |-> (present == previous + 7'sd1 || present == previous - 7'sd1) && status == STS_UPDATED);
 
+      // Limits written below a coefficient let it step back towards them, so
+      // a step may only never move further outside.
       a_step_within_limits :
       assert property (@(posedge clk) disable iff (!rst_n)
-          stepped[tap] |-> present >= limit_min && present <= limit_max);
+          stepped[tap] |-> (present >= limit_min || present > previous) &&
+          (present <= limit_max || present < previous));
 
       a_step_within_sum :
       assert property (@(posedge clk) disable iff (!rst_n) stepped[tap] && magnitude(
