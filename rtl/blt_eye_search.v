@@ -48,6 +48,9 @@ module blt_eye_search #(
   localparam [CODE_W-1:0] UPPER_FIRST_CODE = 7'h00;  // -64 + 64
   localparam [CODE_W-1:0] LOWER_FIRST_CODE = 7'h7F;  // 63 - 64
   localparam [FIG_W-1:0] FIG_MAX = {FIG_W{1'b1}};
+  localparam [CODE_W-1:0] CODE_MAX = 7'h3F;  // 63
+  localparam [CODE_W-1:0] CODE_MIN = 7'h40;  // -64
+  localparam [CODE_W:0] CLOSED_STEP = EYE_CLOSED_OFFSET[CODE_W:0];
 
   // HELPERS
   function [HEIGHT_W-1:0] eye_height;
@@ -75,18 +78,24 @@ module blt_eye_search #(
     end
   endfunction
 
-  // The bit shifted out of the sum is dropped by design.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [CODE_W-1:0] midpoint;
+  // The two top bits of the widened code differ only when it left -64..63.
+  function [CODE_W-1:0] above_edge;
     input [CODE_W-1:0] upper;
+    reg [CODE_W:0] total;
+    begin
+      total = {upper[CODE_W-1], upper} + CLOSED_STEP;
+      above_edge = (total[CODE_W:CODE_W-1] == 2'b01) ? CODE_MAX : total[CODE_W-1:0];
+    end
+  endfunction
+
+  function [CODE_W-1:0] below_edge;
     input [CODE_W-1:0] lower;
     reg [CODE_W:0] total;
     begin
-      total = {upper[CODE_W-1], upper} + {lower[CODE_W-1], lower};
-      midpoint = total[CODE_W:1];
+      total = {lower[CODE_W-1], lower} - CLOSED_STEP;
+      below_edge = (total[CODE_W:CODE_W-1] == 2'b10) ? CODE_MIN : total[CODE_W-1:0];
     end
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // STATE
   reg [PHASE_W-1:0] phase_q;
@@ -99,14 +108,17 @@ module blt_eye_search #(
   reg [HIT_W-1:0] hits_saved_q;
   reg [FIG_W-1:0] closed_q;
 
-  // Closed-eye decision for both outcomes of the last dwell, so the midpoint
-  // code is ready in the tick that ends the search.
+  // Closed-eye decision for both outcomes of the last dwell, so the first
+  // closed-eye code is ready in the tick that ends the search.
   reg keep_zero_q;
   reg [1:0] keep_worst_q;
-  reg [CODE_W-1:0] keep_mid_q;
+  reg [CODE_W-1:0] keep_above_q;
+  reg [CODE_W-1:0] keep_below_q;
   reg move_zero_q;
   reg [1:0] move_worst_q;
-  reg [CODE_W-1:0] move_mid_q;
+  reg [CODE_W-1:0] move_above_q;
+  reg [CODE_W-1:0] move_below_q;
+  reg [CODE_W-1:0] below_q;  // code of the second closed-eye dwell
 
   // RESULTS
   reg done_q;
@@ -145,33 +157,41 @@ module blt_eye_search #(
   wire [HEIGHT_W-1:0] common_min = (height0 <= height1) ? height0 : height1;
   wire keep_zero = (common_min == {HEIGHT_W{1'b0}}) | (height2_keep == {HEIGHT_W{1'b0}});
   wire move_zero = (common_min == {HEIGHT_W{1'b0}}) | (height2_move == {HEIGHT_W{1'b0}});
-  wire [CODE_W-1:0] mid0 = midpoint(upper0, lower0);
-  wire [CODE_W-1:0] mid1 = midpoint(upper1, lower1);
-  wire [CODE_W-1:0] mid2_keep = midpoint(upper2, lower2);
-  wire [CODE_W-1:0] mid2_move = midpoint(upper2, code_q);
+  wire [CODE_W-1:0] above0 = above_edge(upper0);
+  wire [CODE_W-1:0] above1 = above_edge(upper1);
+  wire [CODE_W-1:0] above2 = above_edge(upper2);
+  wire [CODE_W-1:0] below0 = below_edge(lower0);
+  wire [CODE_W-1:0] below1 = below_edge(lower1);
+  wire [CODE_W-1:0] below2_keep = below_edge(lower2);
+  wire [CODE_W-1:0] below2_move = below_edge(code_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       keep_zero_q  <= 1'b0;
       keep_worst_q <= 2'd0;
-      keep_mid_q   <= {CODE_W{1'b0}};
+      keep_above_q <= {CODE_W{1'b0}};
+      keep_below_q <= {CODE_W{1'b0}};
       move_zero_q  <= 1'b0;
       move_worst_q <= 2'd0;
-      move_mid_q   <= {CODE_W{1'b0}};
+      move_above_q <= {CODE_W{1'b0}};
+      move_below_q <= {CODE_W{1'b0}};
     end else begin
       keep_zero_q  <= keep_zero;
       keep_worst_q <= keep_worst;
-      keep_mid_q   <= (keep_worst == 2'd0) ? mid0 : (keep_worst == 2'd1) ? mid1 : mid2_keep;
+      keep_above_q <= (keep_worst == 2'd0) ? above0 : (keep_worst == 2'd1) ? above1 : above2;
+      keep_below_q <= (keep_worst == 2'd0) ? below0 : (keep_worst == 2'd1) ? below1 : below2_keep;
       move_zero_q  <= move_zero;
       move_worst_q <= move_worst;
-      move_mid_q   <= (move_worst == 2'd0) ? mid0 : (move_worst == 2'd1) ? mid1 : mid2_move;
+      move_above_q <= (move_worst == 2'd0) ? above0 : (move_worst == 2'd1) ? above1 : above2;
+      move_below_q <= (move_worst == 2'd0) ? below0 : (move_worst == 2'd1) ? below1 : below2_move;
     end
   end
 
   // The last dwell keeps the lower edge when its ratio is above the target.
   wire closed_needed = above ? keep_zero_q : move_zero_q;
   wire [1:0] closed_worst = above ? keep_worst_q : move_worst_q;
-  wire [CODE_W-1:0] closed_mid = above ? keep_mid_q : move_mid_q;
+  wire [CODE_W-1:0] closed_above = above ? keep_above_q : move_above_q;
+  wire [CODE_W-1:0] closed_below = above ? keep_below_q : move_below_q;
 
   // CLOSED-EYE SUM
   wire [HIT_W:0] closed_sum = {1'b0, hits_saved_q} + {1'b0, hit_total};
@@ -190,6 +210,7 @@ module blt_eye_search #(
       worst_q      <= 2'd0;
       hits_saved_q <= {HIT_W{1'b0}};
       closed_q     <= {FIG_W{1'b0}};
+      below_q      <= {CODE_W{1'b0}};
     end else if (start) begin
       phase_q  <= PH_SEARCH;
       edge_q   <= {EDGE_W{1'b0}};
@@ -217,7 +238,8 @@ module blt_eye_search #(
             end else if (closed_needed) begin
               phase_q <= PH_CLOSED_UPPER;
               worst_q <= closed_worst;
-              code_q  <= closed_mid;
+              code_q  <= closed_above;
+              below_q <= closed_below;
             end else begin
               phase_q <= PH_PUBLISH;
             end
@@ -226,6 +248,7 @@ module blt_eye_search #(
         PH_CLOSED_UPPER: begin
           if (step_done) begin
             phase_q      <= PH_CLOSED_LOWER;
+            code_q       <= below_q;
             hits_saved_q <= hit_total;
           end
         end

@@ -7,6 +7,7 @@ module tb_eye;
   localparam int GROUP_LANES = 8;
   localparam int GAP = 8;
   localparam int STEPS = 7;
+  localparam int CLOSED_OFFSET = 4;
   localparam longint FIG_MAX = (64'd1 << 24) - 1;
   localparam int TREE_CHECK_CYCLES = 6000;
 
@@ -183,8 +184,8 @@ module tb_eye;
   int            ref_step;
   int            ref_code;
   int            ref_worst;
-  int            ref_upper                                              [     3];
-  int            ref_lower                                              [     3];
+  int            ref_upper                                                 [     3];
+  int            ref_lower                                                 [     3];
   longint        ref_count;
   longint        ref_hits;
   longint        ref_saved;
@@ -192,14 +193,14 @@ module tb_eye;
   longint        done_due = -1;
   int            tree_ticks;
 
-  int            expect_heights                                         [     3];
+  int            expect_heights                                            [     3];
   int            expect_min;
   int            expect_worst;
   longint        expect_closed;
 
   // measurement over the window
   longint        window_cycles;
-  longint        group_active                                           [GROUPS];
+  longint        group_active                                              [GROUPS];
   longint        tree_active;
   int            masked_rises = 0;
   logic   [13:0] previous_enable = '0;
@@ -207,10 +208,16 @@ module tb_eye;
   int            dwells_checked = 0;
   int            windows_checked = 0;
   int            closed_windows = 0;
+  int            clamped_above = 0;  // closed windows with u + 4 above 63
+  int            clamped_below = 0;  // closed windows with l - 4 below -64
   int            background_windows = 0;
 
   function automatic int eye_height(input int upper, input int lower);
     return (upper - lower < 0) ? 0 : upper - lower;
+  endfunction
+
+  function automatic int clamp_code(input int code);
+    return (code > 63) ? 63 : (code < -64) ? -64 : code;
   endfunction
 
   task automatic start_reference();
@@ -344,7 +351,8 @@ module tb_eye;
           if (expect_min == 0) begin
             ref_phase = 1;
             ref_worst = expect_worst;
-            ref_code  = (ref_upper[ref_worst] + ref_lower[ref_worst]) >>> 1;
+            ref_code  = clamp_code(ref_upper[ref_worst] + CLOSED_OFFSET);
+            if (ref_upper[ref_worst] + CLOSED_OFFSET > 63) clamped_above++;
           end else begin
             expect_closed = 0;
             finish_reference();
@@ -354,6 +362,8 @@ module tb_eye;
       1: begin
         ref_saved = ref_hits;
         ref_phase = 2;
+        ref_code  = clamp_code(ref_lower[ref_worst] - CLOSED_OFFSET);
+        if (ref_lower[ref_worst] - CLOSED_OFFSET < -64) clamped_below++;
       end
       default: begin
         expect_closed = ref_saved + ref_hits;
@@ -622,6 +632,36 @@ module tb_eye;
       fail($sformatf(
            "last-step window: edges %h, minimum %0d, worst %0d", edges, min_height, worst_eye));
 
+    // closed eye 2 with u = 60, so the first closed-eye dwell is clamped at 63;
+    // 28 lanes a level hit in each dwell of 512 cycles
+    constant_code   = 1000;
+    constant_levels = 4;
+    constant_sample = '{-50, 0, 100, 61};
+    run_window(SRC_CONSTANT, 10, 0, 6, 14'h3FFF, 1'b0, 1'b0);
+    if (edges !== {7'd63, 7'd60, 7'd0, 7'd63, -7'sd50, -7'sd1} || min_height != 8'd0 ||
+        worst_eye != 2'd2 || closed_fig != 24'd28672)
+      fail($sformatf(
+           "upper clamp window: edges %h, minimum %0d, worst %0d, closed %0d",
+           edges,
+           min_height,
+           worst_eye,
+           closed_fig
+           ));
+
+    // closed eye 1 with l = -61, so the second closed-eye dwell is clamped at -64
+    constant_code   = 1000;
+    constant_sample = '{-100, -61, -100, 0};
+    run_window(SRC_CONSTANT, 10, 0, 6, 14'h3FFF, 1'b0, 1'b0);
+    if (edges !== {-7'sd64, -7'sd1, -7'sd61, -7'sd64, -7'sd64, -7'sd62} || min_height != 8'd0 ||
+        worst_eye != 2'd1 || closed_fig != 24'd28672)
+      fail($sformatf(
+           "lower clamp window: edges %h, minimum %0d, worst %0d, closed %0d",
+           edges,
+           min_height,
+           worst_eye,
+           closed_fig
+           ));
+
     // saturated closed-eye figure: 112 hits a cycle over two dwells of 2^18 cycles
     if (!short_run) begin
       constant_code   = 1000;
@@ -670,7 +710,8 @@ module tb_eye;
     // every check must have run
     if (tree_checks < 3 * 1000) fail("adder tree checks did not run");
     if (windows_checked < 7) fail("windows were not checked");
-    if (closed_windows < (short_run ? 1 : 2)) fail("closed-eye windows did not run");
+    if (closed_windows < (short_run ? 3 : 4)) fail("closed-eye windows did not run");
+    if (clamped_above < 1 || clamped_below < 1) fail("clamped closed-eye codes did not run");
     if (BG_MONITOR == 1 && background_windows < 1) fail("no background window ran");
     if (masked_rises != 0) fail($sformatf("%0d masked group enables rose", masked_rises));
     $display("%0d windows, %0d dwells, %0d tree sums checked", windows_checked, dwells_checked,
