@@ -117,7 +117,7 @@ Second review
    * - R2-5
      - The closed-eye figure at the data threshold has no slope for the middle eye, so the climb can converge with the eye closed.
      - medium
-     - The figure counts hits of both classes at the midpoint between the edges found, which falls as a closed eye opens.
+     - The figure counts hits of both classes four codes beyond the edges found (after a third-review correction, R3-4), which falls as a closed eye opens.
      - ``closed_start``, ``eye`` unit test
 
 Third review
