@@ -670,6 +670,10 @@ mode) is latched at the start command, an exponent outside 10 to 20 is clamped
 into that range, a start command while busy is ignored, and the code stays at
 its last value between windows.
 
+Leaving mission aborts a background window in flight. The monitor stops in
+the next cycle without a done pulse, its results keep their values, and the
+hill climber's first window can start at once.
+
 In background mode the same rules hold in units of slot strobes instead of
 cycles. The strobe comes one cycle in 16, in cycles ``T + 16k`` for ``k`` from
 1, and the whole eye datapath advances only on a strobe.
