@@ -8,6 +8,7 @@ module blt_eye_monitor #(
     input  wire [223:0] afe_dec,
     input  wire [111:0] afe_err,
     input  wire         win_start,
+    input  wire         win_abort,
     input  wire         bg_mode,
     input  wire [  4:0] cfg_exp_n,
     input  wire [  1:0] cfg_dwell_scale,
@@ -73,7 +74,7 @@ module blt_eye_monitor #(
 
   // CONFIGURATION AT WINDOW START
   wire search_busy;
-  wire start = win_start & ~search_busy;
+  wire start = win_start & ~search_busy & ~win_abort;
 
   wire [       EXP_W-1:0] exp_clamped = (cfg_exp_n < EXP_LOW) ? EXP_LOW :
       (cfg_exp_n > EXP_HIGH) ? EXP_HIGH : cfg_exp_n;
@@ -157,6 +158,8 @@ module blt_eye_monitor #(
       seg_q   <= SEG_IDLE;
       count_q <= {COUNT_W{1'b0}};
       first_q <= 1'b0;
+    end else if (win_abort) begin
+      seg_q <= SEG_IDLE;
     end else if (start) begin
       seg_q   <= SEG_SETTLE;
       count_q <= {{(COUNT_W - SETTLE_W) {1'b0}}, cfg_settle};
@@ -205,6 +208,9 @@ module blt_eye_monitor #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_q      <= {PIPE_DEPTH{1'b0}};
+      word_first_q <= {PIPE_DEPTH{1'b0}};
+    end else if (win_abort) begin
       valid_q      <= {PIPE_DEPTH{1'b0}};
       word_first_q <= {PIPE_DEPTH{1'b0}};
     end else if (tick) begin
@@ -311,6 +317,7 @@ module blt_eye_monitor #(
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (start),
+      .abort      (win_abort),
       .step_done  (step_done),
       .above      (above_q),
       .hit_total  (hit_acc_q),

@@ -5,6 +5,7 @@ module blt_eye_search #(
     input  wire             clk,
     input  wire             rst_n,
     input  wire             start,
+    input  wire             abort,        // ends the window, code and results kept
     input  wire             step_done,    // last tick of a dwell
     input  wire             above,        // ratio of the dwell above the target
     input  wire [HIT_W-1:0] hit_total,
@@ -211,6 +212,8 @@ module blt_eye_search #(
       hits_saved_q <= {HIT_W{1'b0}};
       closed_q     <= {FIG_W{1'b0}};
       below_q      <= {CODE_W{1'b0}};
+    end else if (abort) begin
+      phase_q <= PH_IDLE;
     end else if (start) begin
       phase_q  <= PH_SEARCH;
       edge_q   <= {EDGE_W{1'b0}};
@@ -269,6 +272,7 @@ module blt_eye_search #(
   end
 
   // PUBLISH
+  // An abort in the publish cycle also drops the results and the done pulse.
   wire [HEIGHT_W-1:0] height2 = height2_keep;
   wire [1:0] final_worst = keep_worst;
   wire [HEIGHT_W-1:0] final_min = (final_worst == 2'd0) ? height0 :
@@ -283,8 +287,8 @@ module blt_eye_search #(
       closed_fig_q <= {FIG_W{1'b0}};
       edges_q      <= {(2 * EYES * CODE_W) {1'b0}};
     end else begin
-      done_q <= (phase_q == PH_PUBLISH);
-      if (phase_q == PH_PUBLISH) begin
+      done_q <= (phase_q == PH_PUBLISH) & ~abort;
+      if ((phase_q == PH_PUBLISH) && !abort) begin
         heights_q    <= {height2, height1, height0};
         min_q        <= final_min;
         worst_eye_q  <= final_worst;

@@ -60,6 +60,7 @@ module blt_rx_glue #(
     input  wire        eye_win_busy,
     input  wire        eye_win_done,
     output wire        eye_win_start,
+    output wire        eye_win_abort,
     output wire        eye_bg_mode,
     output wire        hcl_win_done,
     output wire        bg_win_done
@@ -148,9 +149,11 @@ module blt_rx_glue #(
   assign hcl_abort     = sup_restart_pulse | sup_go_idle | sup_failed_entered;
 
   // EYE MONITOR OWNERSHIP
-  // A window whose owner has gone (climber aborted, mission left) runs to its
-  // end and its result is dropped. A climber start that meets a busy monitor
-  // waits for it, and one in the cycle of its abort is dropped.
+  // A climber window whose climber was aborted runs to its end and its result
+  // is dropped. A background window is aborted in the first cycle out of
+  // mission, so the monitor is free for the climber in the next. A climber
+  // start that meets a busy monitor waits for it, and one in the cycle of its
+  // abort is dropped.
   reg  [1:0] owner_q;
   reg        hcl_pending_q;
   reg        recent_start_q;
@@ -195,7 +198,7 @@ module blt_rx_glue #(
 
       if (start_bg) begin
         bg_busy_q <= 1'b1;
-      end else if (eye_win_done) begin
+      end else if (eye_win_done || eye_win_abort) begin
         bg_busy_q <= 1'b0;
       end
     end
@@ -214,9 +217,12 @@ module blt_rx_glue #(
       wire        bg_run;
       wire        bg_due;
 
-      assign bg_run   = sup_mission & cfg_bg_en;
-      assign bg_due   = (bg_count_q >= cfg_bg_interval);
+      assign bg_run = sup_mission & cfg_bg_en;
+      assign bg_due = (bg_count_q >= cfg_bg_interval);
       assign start_bg = bg_run & bg_due_q & ~bg_busy_q & eye_free;
+
+      // Only while busy, so no other start can fall in the abort cycle.
+      assign eye_win_abort = (owner_q == OWNER_BG) & ~sup_mission & eye_win_busy;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -239,6 +245,7 @@ module blt_rx_glue #(
 
       assign bg_inputs_unused = slot_tick | cfg_bg_en | (|cfg_bg_interval);
       assign start_bg = 1'b0;
+      assign eye_win_abort = 1'b0;
     end
   endgenerate
 

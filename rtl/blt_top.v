@@ -189,6 +189,7 @@ module blt_top #(
   wire                          blt_eye_win_start;
   wire                          blt_eye_bg_mode;
   wire                          blt_eye_win_busy;
+  wire                          blt_eye_win_abort;
   wire                          blt_eye_win_done;
   wire [        EYE_CODE_W-1:0] blt_eye_dac_code;
   wire [    3*EYE_HEIGHT_W-1:0] blt_eye_heights;
@@ -341,6 +342,7 @@ module blt_top #(
       .eye_win_busy         (blt_eye_win_busy),
       .eye_win_done         (blt_eye_win_done),
       .eye_win_start        (blt_eye_win_start),
+      .eye_win_abort        (blt_eye_win_abort),
       .eye_bg_mode          (blt_eye_bg_mode),
       .hcl_win_done         (blt_hcl_win_done),
       .bg_win_done          (blt_eye_bg_win_done)
@@ -447,6 +449,7 @@ module blt_top #(
       .afe_dec        (afe_dec),
       .afe_err        (afe_err),
       .win_start      (blt_eye_win_start),
+      .win_abort      (blt_eye_win_abort),
       .bg_mode        (blt_eye_bg_mode),
       .cfg_exp_n      (blt_reg_cfg_exp_n),
       .cfg_dwell_scale(blt_reg_cfg_dwell_scale),

@@ -2,6 +2,7 @@ module blt_eye_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        win_start,
+    input logic        win_abort,
     input logic        win_busy,
     input logic        win_done,
     input logic [ 6:0] dac_code,
@@ -45,7 +46,18 @@ module blt_eye_checker (
   assert property (@(posedge clk) disable iff (!rst_n) win_done |-> !win_busy && $past(win_busy));
 
   a_start_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) win_start && !win_busy |=> win_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) win_start && !win_busy && !win_abort |=>
+      win_busy);
+
+  // ABORT
+  a_abort_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) win_abort |=> !win_busy && !win_done &&
+      group_enable == 14'd0 && !tree_enable && valid_q == 4'd0);
+
+  a_abort_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n) win_abort |=> $stable(
+      {dac_code, heights, min_height, worst_eye, closed_fig, edges}
+  ));
 
   // CODE CHANGES ONLY BETWEEN DWELLS
   a_code_stable :
@@ -97,6 +109,7 @@ bind blt_eye_monitor blt_eye_checker u_blt_eye_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .win_start   (win_start),
+    .win_abort   (win_abort),
     .win_busy    (win_busy),
     .win_done    (win_done),
     .dac_code    (dac_code),

@@ -23,6 +23,7 @@ module tb_eye;
   logic [223:0] afe_dec;
   logic [111:0] afe_err;
   logic         win_start;
+  logic         win_abort;
   logic         bg_mode;
   logic [  4:0] cfg_exp_n;
   logic [  1:0] cfg_dwell_scale;
@@ -49,6 +50,7 @@ module tb_eye;
       .afe_dec        (afe_dec),
       .afe_err        (afe_err),
       .win_start      (win_start),
+      .win_abort      (win_abort),
       .bg_mode        (bg_mode),
       .cfg_exp_n      (cfg_exp_n),
       .cfg_dwell_scale(cfg_dwell_scale),
@@ -184,8 +186,8 @@ module tb_eye;
   int            ref_step;
   int            ref_code;
   int            ref_worst;
-  int            ref_upper                                                 [     3];
-  int            ref_lower                                                 [     3];
+  int            ref_upper                                                     [     3];
+  int            ref_lower                                                     [     3];
   longint        ref_count;
   longint        ref_hits;
   longint        ref_saved;
@@ -193,14 +195,14 @@ module tb_eye;
   longint        done_due = -1;
   int            tree_ticks;
 
-  int            expect_heights                                            [     3];
+  int            expect_heights                                                [     3];
   int            expect_min;
   int            expect_worst;
   longint        expect_closed;
 
   // measurement over the window
   longint        window_cycles;
-  longint        group_active                                              [GROUPS];
+  longint        group_active                                                  [GROUPS];
   longint        tree_active;
   int            masked_rises = 0;
   logic   [13:0] previous_enable = '0;
@@ -211,6 +213,17 @@ module tb_eye;
   int            clamped_above = 0;  // closed windows with u + 4 above 63
   int            clamped_below = 0;  // closed windows with l - 4 below -64
   int            background_windows = 0;
+
+  // aborts
+  bit            hold_valid = 1'b0;  // code and results must keep their values
+  logic   [ 6:0] hold_code;
+  logic   [99:0] hold_results;
+  int            aborts_in_flight = 0;
+  int            aborts_counting = 0;
+  int            aborts_tree = 0;
+  int            aborts_publish = 0;
+  int            aborts_background = 0;
+  int            aborts_with_start = 0;
 
   function automatic int eye_height(input int upper, input int lower);
     return (upper - lower < 0) ? 0 : upper - lower;
@@ -245,6 +258,7 @@ module tb_eye;
     ref_hits = 0;
     tree_ticks = 0;
     ref_start_cycle = cycle + 1;
+    hold_valid = 1'b0;
     slot_count = -1;  // 0 in the first cycle of the window
     window_cycles = 0;
     tree_active = 0;
@@ -402,9 +416,40 @@ module tb_eye;
         expect_worst, expect_closed);
   endtask
 
+  // An abort ends a window in flight, the publish cycle included. The monitor
+  // is idle from the next cycle with its code and results unchanged.
+  task automatic abort_reference(input bit in_flight);
+    if (in_flight) begin
+      aborts_in_flight++;
+      if (|group_enable) aborts_counting++;
+      if (dut.tree_enable) aborts_tree++;
+      if (!ref_busy && done_due == cycle + 1) aborts_publish++;
+      if (ref_bg) aborts_background++;
+    end else if (win_start) begin
+      aborts_with_start++;
+    end
+    ref_busy = 1'b0;
+    if (done_due > cycle) done_due = -1;
+    hold_valid = 1'b1;
+    hold_code = dac_code;
+    hold_results = {heights, min_height, worst_eye, closed_fig, edges};
+  endtask
+
+  task automatic check_hold();
+    if (win_busy) fail("win_busy set after an abort");
+    if (dac_code !== hold_code)
+      fail($sformatf("dac_code %0d after an abort, held %0d", $signed(dac_code), $signed(hold_code)
+           ));
+    if ({heights, min_height, worst_eye, closed_fig, edges} !== hold_results)
+      fail("results changed after an abort");
+  endtask
+
   task automatic reference_cycle(input bit strobe);
     logic [13:0] expect_enable;
     bit tick;
+    bit in_flight;
+    in_flight = ref_busy || (done_due == cycle + 1);
+    if (hold_valid && !ref_busy) check_hold();
     expect_enable = '0;
     tick = ref_bg ? strobe : 1'b1;
     if (ref_busy) begin
@@ -440,7 +485,8 @@ module tb_eye;
     previous_enable = group_enable;
     if (cycle == done_due) check_results();
     else if (win_done) fail("unexpected win_done");
-    if (win_start && !ref_busy && cycle > done_due) start_reference();
+    if (win_abort) abort_reference(in_flight);
+    if (win_start && !win_abort && !ref_busy && cycle > done_due) start_reference();
   endtask
 
   // FRONT END
@@ -564,6 +610,46 @@ module tb_eye;
     repeat (4) @(negedge clk);
   endtask
 
+  // Abort point: 0 is the start cycle, a positive offset that many cycles
+  // after it, and -1 the cycle before the done pulse.
+  task automatic run_aborted_window(input int kind, input int n, input int scale, input int settle,
+                                    input logic [13:0] mask, input bit background,
+                                    input longint offset);
+    longint start_cycle;
+    longint limit;
+    source_kind   = kind;
+    sparse_source = background;
+    @(negedge clk);
+    cfg_exp_n = 5'(n);
+    cfg_dwell_scale = 2'(scale);
+    cfg_settle = 8'(settle);
+    cfg_lane_mask = mask;
+    bg_mode = background;
+    win_start = 1'b1;
+    win_abort = (offset == 0);
+    start_cycle = cycle;
+    @(negedge clk);
+    win_start = 1'b0;
+    win_abort = 1'b0;
+    if (offset != 0) begin
+      limit = 64'd48 * (settle + GAP + (64'd1 << (n - 1 + scale))) * (background ? 16 : 1) + 200;
+      while (limit > 0 && (offset > 0 ? cycle < start_cycle + offset : done_due != cycle + 1)) begin
+        @(negedge clk);
+        limit--;
+      end
+      if (!ref_busy && done_due != cycle + 1) fail("abort point outside the window");
+      win_abort = 1'b1;
+      @(negedge clk);
+      win_abort = 1'b0;
+    end
+    repeat (20) @(negedge clk);
+    if (ref_busy) fail("window still running after an abort");
+  endtask
+
+  function automatic longint window_span(input int n, input int settle, input bit background);
+    return 64'd42 * (settle + GAP + (64'd1 << (n - 1))) * (background && BG_MONITOR == 1 ? 16 : 1);
+  endfunction
+
   task automatic check_duty();
     real limit;
     limit = 1.0 / 16 + 0.003;
@@ -584,6 +670,7 @@ module tb_eye;
     rst_n = 1'b0;
     test_en = 1'b0;
     win_start = 1'b0;
+    win_abort = 1'b0;
     bg_mode = 1'b0;
     cfg_exp_n = 5'd10;
     cfg_dwell_scale = 2'd0;
@@ -621,6 +708,26 @@ module tb_eye;
       // the mode input is ignored without the background monitor
       run_window(SRC_LEVELS, 10, 0, 4, 14'h3FFF, 1'b1, 1'b0);
     end
+
+    // aborts at random points, each followed by a full window
+    noise_half = 5;
+    run_aborted_window(SRC_LEVELS, 10, 0, 6, 14'h3FFF, 1'b0, 0);
+    run_window(SRC_LEVELS, 10, 0, 6, 14'h3FFF, 1'b0, 1'b0);
+    run_aborted_window(SRC_LEVELS, 10, 0, 6, 14'h3FFF, 1'b0, 1);
+    run_window(SRC_RANDOM, 10, 0, 6, 14'($urandom), 1'b0, 1'b0);
+    run_aborted_window(SRC_LEVELS, 10, 0, 6, 14'h3FFF, 1'b0, -1);
+    run_window(SRC_LEVELS, 10, 0, 6, 14'h3FFF, 1'b0, 1'b0);
+    for (int i = 0; i < (short_run ? 2 : 5); i++) begin
+      run_aborted_window(SRC_LEVELS, 10, 0, 6, 14'($urandom) | 14'h0001, 1'b0, 1 + $urandom_range(
+                         0, int'(window_span(10, 6, 1'b0))));
+      run_window(SRC_LEVELS, 10, 0, 6, 14'h3FFF, 1'b0, 1'b0);
+    end
+    run_aborted_window(SRC_LEVELS, 10, 0, 4, 14'h3FFF, 1'b1, 1 + $urandom_range(
+                       0, int'(window_span(10, 4, 1'b1))));
+    run_window(SRC_LEVELS, 10, 0, 4, 14'h3FFF, 1'b0, 1'b0);
+    run_aborted_window(SRC_LEVELS, 10, 0, 4, 14'h3FFF, 1'b1, 1 + $urandom_range(
+                       0, int'(window_span(10, 4, 1'b1)) / 4));
+    run_window(SRC_LEVELS, 10, 0, 4, 14'h3FFF, 1'b1, 1'b0);
 
     // eye 2 one code high only when the very last dwell moves its lower edge
     constant_code   = 1000;
@@ -713,9 +820,17 @@ module tb_eye;
     if (closed_windows < (short_run ? 3 : 4)) fail("closed-eye windows did not run");
     if (clamped_above < 1 || clamped_below < 1) fail("clamped closed-eye codes did not run");
     if (BG_MONITOR == 1 && background_windows < 1) fail("no background window ran");
+    if (aborts_with_start < 1) fail("no abort met a start");
+    if (aborts_publish < 1) fail("no abort in the publish cycle");
+    if (aborts_in_flight < (short_run ? 5 : 8)) fail("aborts did not run");
+    if (aborts_counting < 1 || aborts_tree < 1) fail("no abort during counting");
+    if (BG_MONITOR == 1 && aborts_background < 2) fail("no background abort ran");
     if (masked_rises != 0) fail($sformatf("%0d masked group enables rose", masked_rises));
     $display("%0d windows, %0d dwells, %0d tree sums checked", windows_checked, dwells_checked,
              tree_checks);
+    $display("%0d aborts in flight (%0d counting, %0d publish, %0d background), %0d with a start",
+             aborts_in_flight, aborts_counting, aborts_publish, aborts_background,
+             aborts_with_start);
     if (errors == 0) $display("PASSED");
     else $display("FAILED: %0d errors", errors);
     $finish;
