@@ -7,6 +7,7 @@ from .channel import DAC_STEP, LANES
 CODE_MIN = -64
 CODE_MAX = 63
 CLOSED_MAX = (1 << 24) - 1
+CLOSED_OFFSET = 4
 EYES = 3
 
 
@@ -39,6 +40,11 @@ def dwell_period(n, scale, settle):
     return settle + dwell_cycles(n, scale) + 8
 
 
+def closed_codes(upper, lower):
+    """Codes of the two closed-eye dwells, four codes beyond the worst eye's edges and inside the DAC range."""
+    return (np.clip(upper + CLOSED_OFFSET, CODE_MIN, CODE_MAX), np.clip(lower - CLOSED_OFFSET, CODE_MIN, CODE_MAX))
+
+
 def run_window(measure, n):
     """The specified search. measure(eye, edge, code) returns (count, hits) of one dwell, in dwell order."""
     upper, lower, dwells = [], [], []
@@ -64,11 +70,11 @@ def run_window(measure, n):
     worst = heights.index(minimum)
     closed = 0
     if minimum == 0:
-        m = (upper[worst] + lower[worst]) >> 1
-        _, hits_upper = measure(worst, "upper", m)
-        dwells.append((worst, "upper", m, None, hits_upper))
-        _, hits_lower = measure(worst, "lower", m)
-        dwells.append((worst, "lower", m, None, hits_lower))
+        code = [int(c) for c in closed_codes(upper[worst], lower[worst])]
+        _, hits_upper = measure(worst, "upper", code[0])
+        dwells.append((worst, "upper", code[0], None, hits_upper))
+        _, hits_lower = measure(worst, "lower", code[1])
+        dwells.append((worst, "lower", code[1], None, hits_lower))
         closed = min(hits_upper + hits_lower, CLOSED_MAX)
     return Window(upper, lower, heights, minimum, worst, closed, dwells)
 
@@ -214,12 +220,12 @@ class Statistics:
         heights = np.maximum(upper - lower, 0)
         minimum = heights.min(axis=1)
         worst = heights.argmin(axis=1)
-        m = (upper[rows, worst] + lower[rows, worst]) >> 1
+        code_upper, code_lower = closed_codes(upper[rows, worst], lower[rows, worst])
         per_dwell = dwell_cycles(n, scale) * lanes
         closed = np.zeros(count)
         for eye in range(EYES):
-            hits_upper, _ = hit_and_class(eye, "upper", m)
-            hits_lower, _ = hit_and_class(eye, "lower", m)
+            hits_upper, _ = hit_and_class(eye, "upper", code_upper)
+            hits_lower, _ = hit_and_class(eye, "lower", code_lower)
             closed = np.where(worst == eye, hits_upper + hits_lower, closed)
         closed = np.where(minimum == 0, np.minimum(np.round(per_dwell * closed), CLOSED_MAX), 0).astype(np.int64)
         return {"g0": g0, "upper": upper, "lower": lower, "heights": heights, "minimum": minimum,

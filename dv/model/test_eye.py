@@ -54,9 +54,37 @@ def test_closed_eye_figure():
     w = eye.replay({"row": np.arange(rows), "dec": dec, "samples": samples}, 0, 10, settle=16)
     # eye 0 has no class below it, so only eye 1 closes
     assert w.heights == [59, 0, 59] and w.minimum == 0 and w.worst == 1
-    m = (w.upper[1] + w.lower[1]) >> 1
-    assert w.dwells[-2][2] == m and w.dwells[-1][2] == m
+    assert (w.upper[1], w.lower[1]) == (-5, 4)
+    assert len(w.dwells) == 44
+    assert w.dwells[-2][:3] == (1, "upper", -1) and w.dwells[-1][:3] == (1, "lower", 0)
     assert w.closed == w.dwells[-2][4] + w.dwells[-1][4]
+
+    # the two dwells see the level 2 samples at or below -1 code and the level 1 samples above 0
+    begin = [eye.dwell_period(10, 0, 16) * i + 16 for i in (42, 43)]
+    rows = [slice(b, b + eye.dwell_cycles(10, 0)) for b in begin]
+    hits_upper = np.count_nonzero((dec[rows[0]] == 2) & (samples[rows[0]] <= -DAC_STEP))
+    hits_lower = np.count_nonzero((dec[rows[1]] == 1) & (samples[rows[1]] > 0))
+    assert w.closed == hits_upper + hits_lower > 0
+
+
+def test_closed_eye_codes_are_clamped():
+    # eye 2 closed above the DAC range (its dwell at 63 + 4 clamps to 63), then eye 0 closed below it
+    rng = np.random.default_rng(6)
+    rows = eye.window_rows(10, 16) + 10
+    dec = rng.integers(0, 4, (rows, LANES))
+    for centres, worst, codes in (((-45, -15, 70, 70), 2, (63, 59)), ((-70, -70, 15, 45), 0, (-60, -64))):
+        samples = (np.array(centres)[dec] + rng.integers(-3, 4, (rows, LANES))) * DAC_STEP
+        w = eye.replay({"row": np.arange(rows), "dec": dec, "samples": samples}, 0, 10, settle=16)
+        assert w.minimum == 0 and w.worst == worst
+        assert (w.dwells[-2][2], w.dwells[-1][2]) == codes
+        begin = [eye.dwell_period(10, 0, 16) * i + 16 for i in (42, 43)]
+        span = [slice(b, b + eye.dwell_cycles(10, 0)) for b in begin]
+        if worst == 2:
+            # every level 2 sample is above 59, no level 3 sample is at or below 63
+            assert w.closed == np.count_nonzero(dec[span[1]] == 2)
+        else:
+            # every level 1 sample is at or below -60, no level 0 sample is above -64
+            assert w.closed == np.count_nonzero(dec[span[0]] == 1)
 
 
 def test_lane_mask_counts_only_its_groups():
@@ -75,6 +103,21 @@ def test_statistics_agree_with_replay():
         exact = eye.replay(record, 300, 10)
         model = stats.window(coef, 10)
         assert np.all(np.abs(np.array(exact.heights) - model.heights) <= 2), (coef, exact.heights, model.heights)
+
+
+def test_statistical_closed_figure_follows_replay():
+    # the figure ranks closed settings, so the two modes must agree on the order and roughly on the value
+    chan = channel.generate(11)
+    stats = eye.Statistics(chan)
+    rows = eye.window_rows(10)
+    figures = []
+    for coef in ((0, 4, 40, 0), (0, 2, 40, 2), (0, 0, 40, 0)):
+        exact = eye.replay(frontend.constant_record(chan, coef, 5, 300, rows), 300, 10)
+        model = stats.window(coef, 10)
+        assert exact.minimum == model.minimum == 0
+        assert abs(exact.closed - model.closed) <= 0.1 * exact.closed, (coef, exact.closed, model.closed)
+        figures.append((exact.closed, model.closed))
+    assert sorted(figures) == sorted(figures, key=lambda f: f[1])
 
 
 def test_record_rows_anywhere_match_the_full_record():
