@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import difflib
 import hashlib
 import os
 import re
@@ -42,6 +43,7 @@ DRAWS = [
     ["eye"],
     ["climber"],
     ["req_engine", "responder"],
+    ["supervisor", "registers"],
 ]
 
 # Catching test of each file's rows
@@ -59,14 +61,22 @@ TESTS = {
     "rtl/blt_hill_climber.v": "climber",
     "rtl/blt_req_engine.v": "hs_case",
     "rtl/blt_responder.v": "hs_case",
+    "rtl/blt_supervisor.v": "restart_causes",
+    "rtl/blt_regs.v": "crc_handshake",
+    "rtl/blt_rx_glue.v": "retrain",
 }
 
-# Rows whose fault shows in another test than their file's
+# Rows whose fault shows in another test than their file's. A test is a name
+# from the unit or top-level list, or name/seed for one of its lines.
 ROW_TESTS = {
     "M01": "retrain",  # slot launch while the deframer clock is gated in mission
     "M17": "silent_partner",  # request time-outs and failed results
     "M18": "restart_causes",  # commands accepted in ready come from the climber
     "M22": "offset_sweep",  # our responder serves preset 2
+    "M24": "retrain/124",  # build without the background monitor
+    "M25": "silent_partner",  # lock not acquired in training
+    "M29": "retrain/124",  # build without the background monitor
+    "M30": "handover",  # software restart cause
 }
 
 HEADER = [
@@ -90,7 +100,7 @@ TARGET = re.compile(r"^\s*(?:assign\s+|wire\s+(?:\[[^\]]*\]\s*)?)?(\w+)(\[[^=]*\
 SIZED = re.compile(r"\b(\d+)'([bdh])([0-9a-fA-F_]+)\b")
 UNSIZED = re.compile(r"(?<![\w'.])(\d+)(?![\w'])")
 BIT_SELECT = re.compile(r"\b([a-z]\w*)\[([^\]:+\-]*[^\]:]*)\](?!\s*\[)")
-OR_PAIR = re.compile(r"([~!]?[\w.]+(?:\[[^\]]*\])?)(\s*\|\|?\s*)([~!]?[\w.]+(?:\[[^\]]*\])?)")
+OR_PAIR = re.compile(r"([~!]?[\w.]+(?:\[[^\]]*\])?)(\s*\|\|?\s*)([~!]?[\w.]+(?:\[[^\]]*\])?)(?![\w(\[])")
 
 
 def code_part(text):
@@ -162,7 +172,7 @@ def scan(path):
             in_function = False
         skip = (not code.strip() or SKIP_START.match(code) or INSTANCE.match(code)
                 or DECLARATION_ONLY.match(code) or reset_depth is not None
-                or re.search(r"\bunused\w*\s*=", code))
+                or re.search(r"\w*unused\w*\s*=", code))
         in_loop = loop_depth is not None or in_function
         if re.search(r"if\s*\(\s*!rst_n\s*\)", code) and reset_depth is None:
             reset_depth = depth
@@ -371,7 +381,57 @@ def draw(draw_index, units, rows):
         sys.exit("too few candidate lines: %s" % short)
 
 
+# LOCATING A ROW
+# A row keeps the line number of its draw. The file as it was then is taken
+# from the commit that added the row, or from the newest earlier version that
+# still has the old text on that line, and its lines are matched against the
+# current file. Lines of repeated text (several "end else" branches setting the
+# same state) are only told apart this way.
+def normalized(line):
+    return re.sub(r"^\s+", "", code_part(line))
+
+
+def git_lines(*args):
+    result = subprocess.run(["git", "-C", ROOT] + list(args), capture_output=True, text=True)
+    return result.stdout.splitlines() if result.returncode == 0 else []
+
+
+def drawn_version(row):
+    added = git_lines("log", "--reverse", "--format=%H", "-G", "^" + row["id"] + "\t", "--",
+                      "dv/mutants/mutants.tsv")
+    if not added:
+        return None
+    number = int(row["line"])
+    for commit in git_lines("log", "--format=%H", "-n", "30", added[0], "--", row["file"]):
+        text = git_lines("show", "%s:%s" % (commit, row["file"]))
+        if len(text) >= number and normalized(text[number - 1]) == row["old"]:
+            return text
+    return None
+
+
+def locate(row):
+    current = open(os.path.join(ROOT, row["file"])).read().split("\n")
+    hits = [index + 1 for index, line in enumerate(current) if normalized(line) == row["old"]]
+    number = int(row["line"])
+    drawn = drawn_version(row)
+    if drawn is not None:
+        matcher = difflib.SequenceMatcher(None, drawn, current, autojunk=False)
+        for start, target, size in matcher.get_matching_blocks():
+            if start < number <= start + size and target + number - start in hits:
+                return target + number - start
+    elif number in hits:
+        return number
+    return hits[0] if len(hits) == 1 else None
+
+
 def main():
+    if "--locate" in sys.argv:
+        wanted = sys.argv[sys.argv.index("--locate") + 1]
+        row = next((row for row in read_table() if row["id"] == wanted), None)
+        found = locate(row) if row else None
+        if found:
+            print(found)
+        return
     rows = read_table()
     drawn = set(row["unit"] for row in rows)
     for index, units in enumerate(DRAWS, 1):

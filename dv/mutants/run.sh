@@ -15,11 +15,15 @@ make_copy() {
   done
 }
 
-# Result of one test in one copy: pass, fail, no-verdict or timeout
+# Result of one test in one copy: pass, fail, no-verdict or timeout. A test is
+# a name, which runs its first line, or name/seed for one line of that name.
 run_test() {
-  local dir=$1 name=$2 line list status
+  local dir=$1 name=${2%%/*} seed= line list status
+  [[ $2 == */* ]] && seed=${2#*/}
   for list in dv/unit/units.list dv/tests/tests.list; do
-    line=$(awk -v name="$name" '!/^[ \t]*(#|$)/ { first = ($1 == "xfail") ? $2 : $1; if (first == name) { print; exit } }' "$list")
+    line=$(awk -v name="$name" -v seed="$seed" '!/^[ \t]*(#|$)/ { n = ($1 == "xfail") ? 2 : 1
+      s = ($(n + 1) ~ /^[0-9]+$/) ? $(n + 1) : $(n + 3)
+      if ($n == name && (seed == "" || s == seed)) { print; exit } }' "$list")
     [ -n "$line" ] && break
   done
   [ -n "$line" ] || { echo no-test; return; }
@@ -32,23 +36,24 @@ run_test() {
   else echo no-verdict; fi
 }
 
-# A waiver stands only while its proof, dv/mutants/proof/<id>_*.sby, passes on the unchanged tree
+# A waiver stands only while its proof, dv/mutants/proof/<id>_*.sby, passes.
+# The proof runs in the row's copy, where rtl/ holds the change and gold/ the
+# unchanged RTL.
 prove_row() {
-  local proof
+  local dir=$OUT/$1 proof
   proof=$(cd "$ROOT" && ls dv/mutants/proof/"${1,,}"_*.sby 2>/dev/null | head -n 1)
-  [ -n "$proof" ] || { echo "no proof for $1" > "$OUT/$1/proof.log"; return 1; }
-  (cd "$ROOT" && timeout -k 10 "$LIMIT" sby -f -d "$OUT/$1/proof" "$proof" > "$OUT/$1/proof.log" 2>&1) \
-    && grep -q 'DONE (PASS' "$OUT/$1/proof.log"
+  [ -n "$proof" ] || { echo "no proof for $1" > "$dir/proof.log"; return 1; }
+  ln -sfn "$ROOT/rtl" "$dir/gold"
+  (cd "$dir" && timeout -k 10 "$LIMIT" sby -f --prefix proof "$proof" > proof.log 2>&1) \
+    && grep -q 'DONE (PASS' "$dir/proof.log"
 }
 
 run_row() {
   local id=$1 unit=$2 file=$3 line=$4 test=$9 waiver=${10} dir=$OUT/$1 base result target
   case $UNITS in "  " | *" $unit "*) ;; *) return ;; esac
-  base=$(cat "$OUT/base/$test/result" 2>/dev/null)
+  base=$(cat "$OUT/base/${test//\//-}/result" 2>/dev/null)
   make_copy "$dir"
-  target=$(OLD=$5 awk -v line="$line" '{ code = $0; sub(/[ \t]*\/\/.*$/, "", code); gsub(/^[ \t]+/, "", code)
-    if (code == ENVIRON["OLD"]) { hits[++count] = NR; if (NR == line) exact = NR } }
-    END { if (exact) print exact; else if (count == 1) print hits[1] }' "$ROOT/$file")
+  target=$(python3 "$ROOT/dv/mutants/draw.py" --locate "$id")
   if [ "$base" != pass ]; then result=no-baseline
   elif [ -z "$target" ]; then result=gone
   else
@@ -80,8 +85,9 @@ rows=$(grep -v '^#' "$table" | tail -n +2)
 echo "$rows" | awk -F'\t' -v units="$UNITS" 'units == "  " || index(units, " " $2 " ") { found = 1 } END { exit !found }' \
   || { echo "no rows for units:$UNITS"; exit 1; }
 echo "$rows" | awk -F'\t' -v units="$UNITS" 'units == "  " || index(units, " " $2 " ") { print $9 }' | sort -u \
-  | xargs -P "${JOBS:-8}" -I{} bash -c 'make_copy "$OUT/base/$1" && run_test "$OUT/base/$1" "$1" > "$OUT/base/$1/result"
-      echo "baseline $(cat "$OUT/base/$1/result") $1"' _ {}
+  | xargs -P "${JOBS:-8}" -I{} bash -c 'base=$OUT/base/${1//\//-}
+      make_copy "$base" && run_test "$base" "$1" > "$base/result"
+      echo "baseline $(cat "$base/result") $1"' _ {}
 
 echo "$rows" | xargs -P "${JOBS:-8}" -d '\n' -I{} bash -c 'row_line "$1"' _ {} | sort -b -k2,2 | tee "$out/results.txt"
 

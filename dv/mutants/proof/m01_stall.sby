@@ -11,10 +11,10 @@ read_verilog -formal m01_stall.sv
 prep -top m01_stall
 
 [files]
-rtl/blt_clock_gate.v
-rtl/blt_crc16.v
-rtl/blt_deframer.v
-rtl/blt_rx_glue.v
-rtl/blt_bundle_launch.v
-rtl/include
+gold/blt_clock_gate.v
+gold/blt_crc16.v
+gold/blt_deframer.v
+gold/blt_rx_glue.v
+gold/blt_bundle_launch.v
+gold/include
 dv/mutants/proof/m01_stall.sv
