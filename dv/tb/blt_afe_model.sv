@@ -42,6 +42,10 @@ module blt_afe_model (
   longint          word_index;                  // word sampled at this edge
   int              sample       [LANES];
 
+  // TEST IMPAIRMENT
+  bit              block_on;
+  int              block_coef   [TAPS];         // partner setting that garbles the decisions
+
   // RECORD
   int              record_fd;
   longint          record_from;
@@ -156,6 +160,17 @@ module blt_afe_model (
       lfsr    = {lfsr[13:0], lfsr[14] ^ lfsr[13]};
     end
 
+    // A partner setting given by +BLOCK_COEF=cm2,cm1,c0,cp1 inverts every
+    // decision MSB, so the PAM2 marker and trailer never match.
+    block_on = 0;
+    if ($value$plusargs("BLOCK_COEF=%s", path)) begin
+      if ($sscanf(path, "%d,%d,%d,%d", block_coef[0], block_coef[1], block_coef[2], block_coef[3]) != 4)
+        $fatal(1, "blt_afe_model: bad +BLOCK_COEF=%s", path);
+      block_on = 1;
+      $display("blt_afe_model: decisions garbled at partner setting %0d %0d %0d %0d",
+               block_coef[0], block_coef[1], block_coef[2], block_coef[3]);
+    end
+
     record_fd   = 0;
     record_from = 0;
     record_rows = 0;
@@ -224,6 +239,9 @@ module blt_afe_model (
       dec_next[2*l+:2] = {1'b0, y > -2 * g0} + {1'b0, y > 0} + {1'b0, y > 2 * g0};
       err_next[l]      = y > threshold;
     end
+    if (block_on && coef_word[2][0] == block_coef[0] && coef_word[2][1] == block_coef[1]
+        && coef_word[2][2] == block_coef[2] && coef_word[2][3] == block_coef[3])
+      dec_next = dec_next ^ {LANES{2'b10}};
     if (word_index == 0) begin
       dec_next = '0;
       err_next = '0;

@@ -1,0 +1,661 @@
+// CYCLE LIMITS
+
+function automatic longint default_cycles(string name);
+  case (name)
+    "lock_recovery":           return 8000000;
+    "engine_fail_no_lock":     return 100000;
+    "engine_fail_in_training": return 100000;
+    "handshake_count":         return 3000000;
+    "bg_abort":                return 600000;
+    "slow_partner_done":       return 100000;
+    default:                   return 100000;
+  endcase
+endfunction
+
+// STATUS POLLING
+
+// A background poll of STATUS records every restart with its cause and
+// whether our deframer has been seen locked since the last restart.
+bit          poll_enable = 0;
+bit          our_lock = 0;
+bit          lock_since_restart = 0;
+int          polled_count = 0;
+longint      restart_at [$];
+int          restart_cause [$];
+
+initial forever begin
+  logic [31:0] status;
+  rx_cycles(16);
+  if (poll_enable) begin
+    read_reg(REG_STATUS, status);
+    if (int'(status[23:16]) > polled_count) begin
+      for (int r = polled_count; r < int'(status[23:16]); r++) begin
+        restart_at.push_back(cycle);
+        restart_cause.push_back(int'(status[6:4]));
+      end
+      lock_since_restart = 0;
+      $display("cycle %0d: restart count %0d, cause %0d, state %0d, lock %0d", cycle, status[23:16],
+               status[6:4], status[2:0], status[8]);
+    end
+    polled_count = int'(status[23:16]);
+    if (status[8] && !our_lock) $display("cycle %0d: lock", cycle);
+    if (!status[8] && our_lock) $display("cycle %0d: lock gone", cycle);
+    our_lock = status[8];
+    if (our_lock) lock_since_restart = 1;
+  end
+end
+
+task automatic wait_restarts(input int count, input longint timeout_cycles, output bit reached);
+  longint start;
+  start = cycle;
+  reached = 0;
+  while (cycle - start < timeout_cycles) begin
+    if (restart_at.size() >= count) begin
+      reached = 1;
+      return;
+    end
+    rx_cycles(4);
+  end
+endtask
+
+// PARTNER-SIDE REQUEST LOG
+
+// Every hold-to-request edge that the partner received from us, rebuilt
+// from the request fields of its good frames. Each edge is also checked to
+// have been applied by the partner: a preset loaded, a step of one code, or
+// a refusal at the limit.
+typedef struct {
+  longint     at;
+  bit         preset;
+  int         index;       // preset index, or tap for a step
+  logic [1:0] code;
+  bit         blind;       // sent while we had not locked since the last restart
+  int         restarts;
+} request_edge_t;
+
+request_edge_t     edges [$];
+bit                log_known = 0;
+logic [15:0]       log_last = 16'h0000;
+logic signed [6:0] log_coef [4];
+int                unapplied = 0;
+longint            preset_release_at = -1;      // last good frame dropping the preset bit
+bit                frame_log_enable = 0;
+longint            frame_log_at [$];
+logic [15:0]       frame_log_req [$];
+
+function automatic logic [1:0] request_code(logic [15:0] req, int t);
+  logic [1:0] code;
+  code = req[2*t +: 2];
+  return (code == REQ_RSVD) ? REQ_HOLD : code;
+endfunction
+
+function automatic void add_edge(bit preset, int index, logic [1:0] code);
+  request_edge_t entry;
+  entry.at = cycle;
+  entry.preset = preset;
+  entry.index = index;
+  entry.code = code;
+  entry.blind = !lock_since_restart;
+  entry.restarts = restart_at.size();
+  edges.push_back(entry);
+  if (preset) $display("cycle %0d: partner got preset %0d request%s", cycle, index, entry.blind ? " (no lock since restart)" : "");
+endfunction
+
+function automatic void unapplied_edge(string what);
+  unapplied++;
+  errors++;
+  $error("partner did not apply %s", what);
+endfunction
+
+initial forever begin
+  logic [15:0] req;
+  @(u_partner.rx_good_ev);
+  req = u_partner.rx_req;
+  if (frame_log_enable) begin
+    frame_log_at.push_back(cycle);
+    frame_log_req.push_back(req);
+  end
+  if (log_known) begin
+    if (req[REQ_PRESET_BIT] && !log_last[REQ_PRESET_BIT]) begin
+      int index;
+      bit loaded;
+      index = int'(req[REQ_PIDX_LSB +: 2]);
+      add_edge(1, index, 2'b00);
+      loaded = 1;
+      for (int t = 0; t < 4; t++)
+        if (u_partner.pc[t] != u_partner.preset_tab[index][t] || u_partner.p_sts[t] != STS_UPDATED) loaded = 0;
+      if (!u_partner.resp_frozen && !loaded) unapplied_edge($sformatf("preset %0d", index));
+    end else if (!req[REQ_PRESET_BIT]) begin
+      if (log_last[REQ_PRESET_BIT]) preset_release_at = cycle;
+      for (int t = 0; t < 4; t++) begin
+        logic [1:0] code;
+        code = request_code(req, t);
+        if (code != REQ_HOLD && request_code(log_last, t) == REQ_HOLD) begin
+          bit done;
+          add_edge(0, t, code);
+          if (code == REQ_INC)
+            done = u_partner.pc[t] == log_coef[t] + 7'sd1 || u_partner.p_sts[t] == STS_MAXIMUM;
+          else
+            done = u_partner.pc[t] == log_coef[t] - 7'sd1 || u_partner.p_sts[t] == STS_MINIMUM;
+          if (!u_partner.resp_frozen && !done)
+            unapplied_edge($sformatf("tap %0d request %0d (coefficient %0d, status %0d)", t, code,
+                                     u_partner.pc[t], u_partner.p_sts[t]));
+        end
+      end
+    end
+  end
+  log_known = 1;
+  log_last = req;
+  for (int t = 0; t < 4; t++) log_coef[t] = u_partner.pc[t];
+end
+
+function automatic int edges_after(longint since);
+  int count;
+  count = 0;
+  foreach (edges[i]) if (edges[i].at >= since) count++;
+  return count;
+endfunction
+
+// Last frame the partner sent, in receive cycles.
+longint partner_frame_end_at = 0;
+
+initial forever begin
+  @(u_partner.tx_frame_done_ev);
+  partner_frame_end_at = cycle;
+end
+
+// COMMON STEPS
+
+// The partner takes the specification's presets and limits, as carried by
+// the field include.
+task automatic partner_defaults();
+  logic [COEF_BUS_W-1:0] table_row [4];
+  table_row[0] = PRESET0_INIT;
+  table_row[1] = PRESET1_INIT;
+  table_row[2] = PRESET2_INIT;
+  table_row[3] = PRESET3_INIT;
+  for (int p = 0; p < 4; p++)
+    for (int t = 0; t < 4; t++) u_partner.preset_tab[p][t] = table_row[p][COEF_W*t +: COEF_W];
+  for (int t = 0; t < 4; t++) u_partner.pc[t] = table_row[0][COEF_W*t +: COEF_W];
+endtask
+
+// The partner side of the ready exchange: READY once ours is seen, mission
+// after its own wait.
+task automatic partner_finish();
+  wait (u_partner.rx_sts[STS_READY_BIT] == 1'b1);
+  u_partner.wait_tx_frames(2);
+  u_partner.set_ready(1);
+  u_partner.wait_tx_frames(16);
+  u_partner.set_mode(u_partner.PM_MISSION);
+endtask
+
+task automatic expect_reg(input logic [11:0] address, input logic [31:0] expected, input logic [31:0] mask,
+                          input string what);
+  logic [31:0] data;
+  read_reg(address, data);
+  check((data & mask) == (expected & mask), $sformatf("%s: read 0x%08h, expected 0x%08h under mask 0x%08h",
+                                                      what, data, expected, mask));
+endtask
+
+function automatic string int_list(int values [$]);
+  string text;
+  text = "";
+  foreach (values[i]) text = {text, (i > 0) ? "," : "", $sformatf("%0d", values[i])};
+  return text;
+endfunction
+
+// Comma-separated integers from a plusarg, empty when absent.
+function automatic void plusarg_list(input string name, output int values [$]);
+  string text;
+  int    position;
+  values = {};
+  if (!$value$plusargs({name, "=%s"}, text)) return;
+  position = 0;
+  for (int i = 0; i <= text.len(); i++) begin
+    if (i == text.len() || text.getc(i) == ",") begin
+      values.push_back(text.substr(position, i - 1).atoi());
+      position = i + 1;
+    end
+  end
+endfunction
+
+// LOCK RECOVERY
+
+// The front end garbles every decision while the partner runs one preset
+// (+BLOCK_COEF, +BLOCKED=p). Training must lose lock or never gain it,
+// recover through blind passes that step the recovery index over the
+// presets outside the lock-breaking mask, and still reach mission.
+task automatic test_lock_recovery();
+  int          blocked;
+  int          force_loss;
+  int          cm1_max;
+  int          causes [$];
+  int          blind_seq [$];
+  int          seen_causes [$];
+  int          seen_blind [$];
+  int          climber_presets [$];
+  longint      masked_from;
+  logic [31:0] data;
+  logic [31:0] result;
+  bit          reached;
+
+  blocked = 1;
+  force_loss = 0;
+  void'($value$plusargs("BLOCKED=%d", blocked));
+  void'($value$plusargs("FORCE_LOSS=%d", force_loss));
+  plusarg_list("CAUSES", causes);
+  plusarg_list("BLIND_SEQ", blind_seq);
+  #1;
+  check(u_afe.block_on, "no +BLOCK_COEF given to the front end");
+  partner_defaults();
+
+  // A partner c(-1) ceiling keeps the climb's steps off a blocked preset,
+  // so only preset handshakes can break the lock.
+  if ($value$plusargs("PARTNER_CM1_MAX=%d", cm1_max)) u_partner.lim_max[1] = 7'(cm1_max);
+  power_on();
+  poll_enable = 1;
+  wait_partner_lock(40000);
+  if (blocked != 0) wait_dut_lock(40000);
+  u_partner.wait_good_frames(2);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  write_reg(REG_CNT_LOSS, 0);
+  frame_log_enable = 1;
+  write_reg(REG_CTRL, 32'h11);                 // START, CLIMB_EN
+  fork partner_finish(); join_none
+
+  // With FORCE_LOSS the partner falls silent during the first coordinate
+  // descent after recovery, so a second blind pass shows the index skipping
+  // the marked preset.
+  if (force_loss) begin
+    fork
+      begin
+        wait (restart_at.size() >= 1);
+        wait (edges.size() > 0 && !edges[$].preset && edges[$].restarts >= 1 && !edges[$].blind);
+        $display("cycle %0d: partner silent", cycle);
+        u_partner.go_silent();
+        rx_cycles(12 * 10);
+        u_partner.resume();
+      end
+    join_none
+  end
+
+  wait_dut_state(SUP_MISSION, 7000000);
+  read_reg(REG_STATUS, data);
+  read_reg(REG_HCL_RESULT, result);
+  $display("final status %08h, HCL_RESULT %08h, partner %0d %0d %0d %0d", data, result, u_partner.pc[0],
+           u_partner.pc[1], u_partner.pc[2], u_partner.pc[3]);
+
+  // restarts and their causes
+  seen_causes = restart_cause;
+  check(restart_at.size() == int'(data[23:16]), $sformatf("%0d restarts polled, STATUS counts %0d",
+                                                         restart_at.size(), data[23:16]));
+  check(int'(data[23:16]) < 8, $sformatf("restart count %0d reached MAX_RESTARTS", data[23:16]));
+  check(int_list(seen_causes) == int_list(causes), $sformatf("restart causes %s, expected %s",
+                                                             int_list(seen_causes), int_list(causes)));
+  expect_reg(REG_CNT_RESTART, 32'(restart_at.size()), 32'hFFFF, "CNT_RESTART");
+  read_reg(REG_CNT_LOSS, data);
+  check(data >= 1, "CNT_LOSS did not count the lost lock");
+  read_reg(REG_IRQ_STATUS, data);
+  check(data[IRQ_RESTART] && data[IRQ_MISSION], $sformatf("IRQ_STATUS %02h lacks restart or mission", data));
+  check(data[IRQ_LOCK_LOSS], $sformatf("IRQ_STATUS %02h lacks lock lost", data));
+
+  // blind passes and the climber's presets
+  masked_from = -1;
+  foreach (restart_cause[r])
+    if (masked_from < 0 && restart_cause[r] == CAUSE_LOCK_LOSS) masked_from = restart_at[r];
+  check(masked_from >= 0, "no restart for lost lock");
+  foreach (edges[i]) begin
+    if (!edges[i].preset) continue;
+    if (edges[i].blind) begin
+      seen_blind.push_back(edges[i].index);
+      check(edges[i].restarts > 0, $sformatf("preset %0d sent without lock before any restart", edges[i].index));
+    end else if (masked_from >= 0 && edges[i].at > masked_from) begin
+      climber_presets.push_back(edges[i].index);
+      check(edges[i].index != blocked, $sformatf("climber requested the lock-breaking preset %0d at cycle %0d",
+                                                 blocked, edges[i].at));
+    end
+  end
+  foreach (restart_cause[r])
+    if (r < blind_seq.size() && (restart_cause[r] == CAUSE_NO_LOCK || restart_cause[r] == CAUSE_LOCK_LOSS))
+      blind_pass_check(r, blind_seq[r]);
+  check(int_list(seen_blind) == int_list(blind_seq), $sformatf("blind preset requests %s, expected %s",
+                                                               int_list(seen_blind), int_list(blind_seq)));
+  $display("climber presets after the mask was set: %s", int_list(climber_presets));
+  check(result[19:16] == 4'(1 << blocked), $sformatf("lock-breaking mask %h, expected %h", result[19:16],
+                                                     4'(1 << blocked)));
+  check(result[3:2] != HCL_RUNNING, "climber result still running in mission");
+  check(rx_mission, "rx_mission low in mission");
+endtask
+
+// ENGINE FAILURE WITHOUT LOCK
+
+// The partner is silent, so the engine's init times out (4 expiries of
+// REQ_TIMEOUT) long before LOCK_TIMEOUT. The failure counts as lock not
+// acquired and the next attempt starts with a blind pass.
+task automatic blind_pass_check(input int pass, input int index);
+  int     first;
+  int     frames;
+  longint restart_cycle;
+  restart_cycle = restart_at[pass];
+  first = -1;
+  for (int i = 1; i < frame_log_at.size() && first < 0; i++)
+    if (frame_log_at[i] > restart_cycle - 24 && frame_log_req[i][REQ_PRESET_BIT]
+        && !frame_log_req[i-1][REQ_PRESET_BIT]) first = i;
+  check(first >= 0, $sformatf("no preset request after restart %0d", pass + 1));
+  if (first < 0) return;
+  check(int'(frame_log_req[first][REQ_PIDX_LSB +: 2]) == index,
+        $sformatf("blind pass %0d requests preset %0d, expected %0d", pass + 1,
+                  frame_log_req[first][REQ_PIDX_LSB +: 2], index));
+  check(frame_log_req[first][7:0] == 8'h00, $sformatf("blind request field %04h", frame_log_req[first]));
+
+  // hold for BLIND_SLOTS first, then the preset for BLIND_SLOTS frames
+  check(frame_log_at[first] - restart_cycle >= 7 * 12, $sformatf("blind preset %0d cycles after the restart",
+                                                                  frame_log_at[first] - restart_cycle));
+  frames = 0;
+  for (int i = first; i < frame_log_at.size() && frame_log_req[i][REQ_PRESET_BIT]; i++) frames++;
+  check(frames >= 7 && frames <= 9, $sformatf("blind preset sent in %0d frames, BLIND_SLOTS is 8", frames));
+  check(first + frames < frame_log_at.size() && frame_log_req[first + frames] == 16'h0000,
+        "no hold after the blind preset");
+  $display("blind pass %0d: preset %0d from cycle %0d in %0d frames", pass + 1, index, frame_log_at[first], frames);
+endtask
+
+task automatic test_engine_fail_no_lock();
+  logic [31:0] data;
+  bit          reached;
+  longint      start;
+  longint      fail_time;
+
+  #1;
+  partner_defaults();
+  power_on();
+  poll_enable = 1;
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.go_silent();
+  rx_cycles(12 * 8);
+  read_reg(REG_STATUS, data);
+  check(!data[8], "still locked to a silent partner");
+  write_reg(REG_LOCK_TIMER, 32'd1000);
+  write_reg(REG_CNT_TIMEOUT, 0);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  frame_log_enable = 1;
+  write_reg(REG_CTRL, 32'h01);                 // START, CLIMB_EN 0
+  start = cycle;
+
+  // first attempt, with lock held earlier in idle
+  wait_restarts(1, 12 * 400, reached);
+  check(reached, "no restart with a silent partner");
+  if (!reached) return;
+  fail_time = restart_at[0] - start;
+  read_reg(REG_CNT_TIMEOUT, data);
+  check(data == 4, $sformatf("CNT_TIMEOUT %0d at the engine failure, expected 4", data));
+  check(restart_cause[0] == CAUSE_NO_LOCK, $sformatf("engine failure without lock recorded as cause %0d",
+                                                      restart_cause[0]));
+  check(fail_time >= 4 * 32 * 12 && fail_time <= (8 + 4 * 32 + 4) * 12 + 32,
+        $sformatf("restart %0d cycles after START, expected about %0d", fail_time, (8 + 4 * 32) * 12));
+  read_reg(REG_IRQ_STATUS, data);
+  check(data[IRQ_RESTART], "restart interrupt bit not set");
+
+  // second attempt, blind pass first
+  wait_restarts(2, 12 * 400, reached);
+  check(reached, "no second restart with a silent partner");
+  if (!reached) return;
+  check(restart_cause[1] == CAUSE_NO_LOCK, $sformatf("second restart cause %0d", restart_cause[1]));
+  rx_cycles(12 * 24);
+  blind_pass_check(0, 0);
+  blind_pass_check(1, 1);
+
+  // recovery once the partner frames again
+  u_partner.resume();
+  fork partner_finish(); join_none
+  wait_dut_state(SUP_MISSION, 12 * 600);
+  read_reg(REG_STATUS, data);
+  check(data[23:16] == 2, $sformatf("restart count %0d, expected 2", data[23:16]));
+  check(data[6:4] == CAUSE_NO_LOCK, $sformatf("last cause %0d", data[6:4]));
+endtask
+
+// ENGINE FAILURE IN TRAINING
+
+// The partner answers the climber's first request and then keeps its
+// statuses, so the hold phase never sees not updated.
+task automatic test_engine_fail_in_training();
+  logic [31:0] data;
+  logic [31:0] timeouts_before;
+  int unsigned applied;
+  longint      freeze_at;
+  longint      delay;
+  bit          reached;
+
+  #1;
+  partner_defaults();
+  power_on();
+  poll_enable = 1;
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(2);
+  write_reg(REG_REQ_TIMER, 32'h0001_0008);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  write_reg(REG_CNT_RESTART, 0);
+  applied = u_partner.resp_applied;
+  write_reg(REG_CTRL, 32'h11);                 // START, CLIMB_EN
+  while (u_partner.resp_applied == applied) @(u_partner.resp_ev);
+  u_partner.resp_frozen = 1;
+  freeze_at = cycle;
+  read_reg(REG_CNT_TIMEOUT, timeouts_before);
+  $display("cycle %0d: partner statuses frozen at %02h", cycle, {u_partner.p_sts[3], u_partner.p_sts[2],
+                                                                 u_partner.p_sts[1], u_partner.p_sts[0]});
+
+  wait_restarts(1, 12 * 100, reached);
+  check(reached, "no restart after the frozen statuses");
+  if (!reached) return;
+  delay = restart_at[0] - freeze_at;
+  read_reg(REG_STATUS, data);
+  check(data[6:4] == CAUSE_REQ_FAIL, $sformatf("restart cause %0d, expected request engine failed", data[6:4]));
+  check(data[23:16] == 1, $sformatf("STATUS restart count %0d", data[23:16]));
+  check(data[2:0] == SUP_TRAIN, $sformatf("supervisor in state %0d after the restart", data[2:0]));
+  expect_reg(REG_CNT_RESTART, 32'd1, 32'hFFFF, "CNT_RESTART");
+  read_reg(REG_IRQ_STATUS, data);
+  check(data[IRQ_RESTART], "restart interrupt bit not set");
+  read_reg(REG_CNT_TIMEOUT, data);
+  check(data - timeouts_before == 2, $sformatf("CNT_TIMEOUT advanced by %0d, expected 2", data - timeouts_before));
+  u_partner.resp_frozen = 0;
+
+  // two expiries of 8 slots after the engine saw updated
+  $display("restart %0d cycles after the freeze", delay);
+  check(delay >= 15 * 12 && delay <= 21 * 12 + 24,
+        $sformatf("restart %0d cycles after the freeze, expected (1 + 1) x 8 slots plus the reply", delay));
+endtask
+
+// HANDSHAKE COUNT
+
+// CNT_HSHAKE and the climber's handshake count must equal the request edges
+// that the partner received, and each edge must have been applied.
+task automatic test_handshake_count();
+  logic [31:0] data;
+  logic [31:0] result;
+  logic [31:0] counts;
+  longint      start;
+  int unsigned partner_edges;
+  int          logged;
+
+  #1;
+  partner_defaults();
+  power_on();
+  poll_enable = 1;
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(2);
+  write_reg(REG_HCL_CFG, {14'd0, 10'd250, 8'd16});   // 16 windows keep the run short
+  write_reg(REG_CNT_HSHAKE, 0);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  partner_edges = u_partner.resp_edges;
+  start = cycle;
+  write_reg(REG_CTRL, 32'h11);                 // START, CLIMB_EN
+
+  forever begin
+    rx_cycles(2000);
+    read_reg(REG_HCL_RESULT, result);
+    if (result[3:2] != HCL_RUNNING) break;
+    if (cycle - start > 2800000) begin
+      check(0, "climb never ended");
+      return;
+    end
+  end
+  read_reg(REG_CNT_HSHAKE, data);
+  read_reg(REG_HCL_COUNT, counts);
+  logged = edges_after(start);
+  $display("HCL_RESULT %08h, HCL_COUNT %08h, CNT_HSHAKE %0d, partner edges %0d logged %0d, applied checks failed %0d",
+           result, counts, data, u_partner.resp_edges - partner_edges, logged, unapplied);
+  check(restart_at.size() == 0, "restart during the climb");
+  check(logged > 4, $sformatf("only %0d request edges in a climb", logged));
+  check(int'(data[15:0]) == logged, $sformatf("CNT_HSHAKE %0d, partner logged %0d request edges", data[15:0],
+                                              logged));
+  check(int'(counts[23:8]) == logged, $sformatf("HCL_COUNT handshakes %0d, partner logged %0d", counts[23:8],
+                                                logged));
+  check(int'(u_partner.resp_edges - partner_edges) == logged,
+        $sformatf("partner counted %0d edges, its log shows %0d", u_partner.resp_edges - partner_edges, logged));
+endtask
+
+// BACKGROUND WINDOW ABORT
+
+// A software restart in mission leaves a background window behind. The
+// climber's first window must follow its preset handshake at once.
+longint win_start_at = -1;
+longint win_busy_fell_at = -1;
+longint mission_fell_at = -1;
+bit     watch_window = 0;
+
+always @(posedge rx_clk) begin
+  if (watch_window) begin
+    if (mission_fell_at < 0 && !rx_mission) mission_fell_at = cycle;
+    if (mission_fell_at >= 0 && win_busy_fell_at < 0 && !u_dut.u_eye_monitor.win_busy) win_busy_fell_at = cycle;
+    if (mission_fell_at >= 0 && win_start_at < 0 && u_dut.u_eye_monitor.win_start) win_start_at = cycle;
+  end
+end
+
+task automatic test_bg_abort();
+  logic [31:0] data;
+  logic [31:0] bg_height;
+  longint      restart_write;
+  longint      release_cycle;
+
+  #1;
+  partner_defaults();
+  power_on();
+  poll_enable = 1;
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  write_reg(REG_EYE_CFG, 32'h0010_000A);        // n = 10, settle 16
+  write_reg(REG_BG_CFG, 32'h0040_0008);         // 64 slots between windows
+  write_reg(REG_CTRL, 32'h41);                  // START, BG_EN, CLIMB_EN 0
+  fork partner_finish(); join_none
+  wait_dut_state(SUP_MISSION, 40000);
+  wait (u_partner.tx_mode == u_partner.PM_MISSION);
+
+  // background window in flight
+  forever begin
+    read_reg(REG_STATUS, data);
+    if (data[13]) break;
+    if (cycle > 200000) begin
+      check(0, "no background window started");
+      return;
+    end
+    rx_cycles(16);
+  end
+  rx_cycles(20000);
+  read_reg(REG_STATUS, data);
+  check(data[13] && data[2:0] == SUP_MISSION, $sformatf("no background window 20,000 cycles later, status %08h", data));
+  read_reg(REG_BG_HEIGHT, bg_height);
+  write_reg(REG_CTRL, 32'h50);                  // CLIMB_EN, BG_EN
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  watch_window = 1;
+  write_reg(REG_CTRL, 32'h52);                  // RESTART
+  restart_write = cycle;
+
+  wait (win_start_at >= 0 || cycle - restart_write > 150000);
+  release_cycle = preset_release_at;
+  $display("mission fell at %0d, eye busy fell at %0d, first climber window at %0d, preset released at %0d",
+           mission_fell_at, win_busy_fell_at, win_start_at, release_cycle);
+  check(mission_fell_at >= 0 && win_busy_fell_at >= 0 && win_busy_fell_at - mission_fell_at <= 2,
+        "background window not aborted on leaving mission");
+  check(win_start_at >= 0, "no climber window within 150,000 cycles of the restart");
+  if (win_start_at < 0) return;
+  check(release_cycle > restart_write && release_cycle < win_start_at,
+        "no preset handshake between the restart and the first window");
+  check(win_start_at - release_cycle <= 300,
+        $sformatf("first window %0d cycles after the preset handshake", win_start_at - release_cycle));
+  read_reg(REG_STATUS, data);
+  check(data[6:4] == CAUSE_SOFTWARE && data[2:0] == SUP_TRAIN, $sformatf("status %08h after the restart", data));
+
+  // an aborted window gives no done and keeps its results
+  read_reg(REG_IRQ_STATUS, data);
+  check(!data[IRQ_EYE_DONE] && !data[IRQ_LOW_EYE], $sformatf("IRQ_STATUS %02h after the abort", data));
+  expect_reg(REG_BG_HEIGHT, bg_height, 32'hFFFF_FFFF, "BG_HEIGHT after the abort");
+endtask
+
+// SLOW PARTNER IN LOCAL DONE
+
+task automatic test_slow_partner_done();
+  logic [31:0] data;
+  longint      start;
+  longint      delay;
+  bit          reached;
+
+  #1;
+  partner_defaults();
+  power_on();
+  poll_enable = 1;
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  write_reg(REG_DONE_TIMER, 32'd64);
+  write_reg(REG_CTRL, 32'h01);                  // START, CLIMB_EN 0
+  wait_dut_state(SUP_LOCAL_DONE, 20000);
+
+  // the partner trains on for four local-done timeouts
+  rx_cycles(4 * 64 * 12);
+  read_reg(REG_STATUS, data);
+  check(data[2:0] == SUP_LOCAL_DONE, $sformatf("left local done while the partner frames, state %0d", data[2:0]));
+  check(data[23:16] == 0 && restart_at.size() == 0, "restart while the partner frames");
+  check(!data[9], "partner READY seen before it was sent");
+  u_partner.set_ready(1);
+  start = cycle;
+  wait_dut_state(SUP_MISSION, 12 * 40);
+  check(cycle - start >= 16 * 12, $sformatf("mission %0d cycles after READY, WAIT_SLOTS is 16", cycle - start));
+  read_reg(REG_STATUS, data);
+  check(data[9], "partner READY not reported");
+
+  // second training, the partner falls silent in local done
+  u_partner.set_ready(0);
+  write_reg(REG_CTRL, 32'h02);                  // RESTART
+  wait_restarts(1, 2000, reached);
+  check(reached && restart_cause[0] == CAUSE_SOFTWARE, "software restart not seen");
+  wait_dut_state(SUP_LOCAL_DONE, 20000);
+  u_partner.go_silent();
+  wait (u_partner.tx_mode == u_partner.PM_SILENT);
+  start = partner_frame_end_at;
+  wait_restarts(2, 12 * 200, reached);
+  check(reached, "no restart after the partner fell silent in local done");
+  if (!reached) return;
+  delay = restart_at[1] - start;
+  $display("restart %0d cycles after the last partner frame", delay);
+  check(restart_cause[1] == CAUSE_TIMER, $sformatf("restart cause %0d, expected the local-done timer",
+                                                   restart_cause[1]));
+  check(delay >= 63 * 12 && delay <= 66 * 12 + 24,
+        $sformatf("restart %0d cycles after the last frame, DONE_TIMEOUT is 64 slots", delay));
+  read_reg(REG_STATUS, data);
+  check(data[2:0] == SUP_TRAIN, $sformatf("state %0d after the local-done restart", data[2:0]));
+endtask
+
+// TEST SELECTION
+
+task automatic run_test(input string name);
+  case (name)
+    "lock_recovery":           test_lock_recovery();
+    "engine_fail_no_lock":     test_engine_fail_no_lock();
+    "engine_fail_in_training": test_engine_fail_in_training();
+    "handshake_count":         test_handshake_count();
+    "bg_abort":                test_bg_abort();
+    "slow_partner_done":       test_slow_partner_done();
+    default:                   check(0, $sformatf("unknown test %s", name));
+  endcase
+endtask
