@@ -706,4 +706,6 @@ stops if the windows used have reached the window budget or the handshakes
 used have reached the handshake budget, and reports the reason. Preset
 handshakes, steps and reverts all count as handshakes. A preset whose
 handshake or window lost lock in an earlier attempt of the same training is
-marked in a lock-breaking mask and skipped.
+marked in a lock-breaking mask and skipped. The mask survives restarts. It is
+cleared by a receive reset, by STOP, on entering failed, and by a start that
+finds all four presets marked.
