@@ -50,7 +50,7 @@ module tb_partner_loop;
     .coef    (coef_b)
   );
 
-  // CHECK HELPERS
+  // CHECKS
 
   task automatic check(input bit condition, input string what);
     if (!condition) begin

@@ -328,7 +328,7 @@ module tb #(
     if (verbose) $display("%t transmit reset released", $realtime);
   endtask
 
-  // REGISTER HELPERS
+  // REGISTER ACCESS
 
   task automatic read_reg(input logic [11:0] address, output logic [31:0] data);
     u_apb.read(address, data);

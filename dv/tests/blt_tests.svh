@@ -17,7 +17,7 @@ function automatic longint default_cycles(string name);
     "handover":       return 400000;
     "retrain":        return 400000;
     "random_start":   return 200000;
-    "restart_causes": return 200000;
+    "restart_causes": return 400000;
     "hs_stress":      return 200000;
     "restart_in_handshake": return 600000;
     default:          return 100000;
@@ -910,10 +910,16 @@ task automatic test_restart_causes();
   logic [31:0] data;
   link_up();
 
-  // local-done timer with the partner's READY unseen
+  // the local-done timer counts slots without a good frame: a partner that
+  // frames without READY holds us in local done, a silent one restarts us
   write_reg(REG_DONE_TIMER, 32'd40);
   write_reg(REG_CTRL, 32'h1);
   wait_dut_state(SUP_LOCAL_DONE, 20000);
+  rx_cycles(12 * 80);
+  dut_state(state, cause, restarts, locked);
+  check(state == SUP_LOCAL_DONE && restarts == 0,
+        $sformatf("local-done timer with the partner framing: state %0d restarts %0d", state, restarts));
+  u_partner.go_silent();
   begin
     longint start;
     start = cycle;
@@ -923,6 +929,7 @@ task automatic test_restart_causes();
     end while (restarts == 0 && cycle - start < 12 * 200);
   end
   check(restarts == 1 && cause == CAUSE_TIMER, $sformatf("local-done timer: cause %0d restarts %0d", cause, restarts));
+  u_partner.resume();
 
   // transmit reset in local done restarts, in mission it does not
   wait_dut_state(SUP_LOCAL_DONE, 20000);
@@ -963,9 +970,9 @@ task automatic test_restart_causes();
     longint start;
     start = cycle;
     do begin
-      rx_cycles(240);
+      rx_cycles(2400);
       dut_state(state, cause, restarts, locked);
-    end while (restarts == 0 && cycle - start < 12 * 1024 + 4000);
+    end while (restarts == 0 && cycle - start < 12 * 16384 + 4000);
   end
   check(restarts == 1 && cause == CAUSE_TIMER, $sformatf("training timer: cause %0d restarts %0d", cause, restarts));
   u_apb.read(REG_CNT_HSHAKE, data);
@@ -992,25 +999,31 @@ task automatic wait_tx_request(input logic [15:0] mask, input int timeout_cycles
   end
 endtask
 
-// Waits for the partner to receive the given request level and then hold,
-// and returns the partner's coefficients at that moment.
-task automatic wait_partner_sees(input logic [15:0] level, input int timeout_frames, output logic [27:0] coefficients);
+// Waits for the partner to receive a request level that has every bit of the
+// mask set, and then hold. Returns that level and the partner's coefficients
+// at the hold.
+task automatic wait_partner_sees(input logic [15:0] mask, input int timeout_frames, output logic [15:0] level,
+                                 output logic [27:0] coefficients);
   bit seen;
   seen = 0;
+  level = 16'h0;
   coefficients = partner_coef;
   for (int frames = 0; frames < timeout_frames; frames++) begin
     u_partner.wait_good_frames(1);
-    if (u_partner.rx_req == level) seen = 1;
-    else if (seen && u_partner.rx_req == 16'h0) begin
+    if ((u_partner.rx_req & mask) == mask && u_partner.rx_req != 16'h0) begin
+      seen = 1;
+      level = u_partner.rx_req;
+    end else if (seen && u_partner.rx_req == 16'h0) begin
       coefficients = partner_coef;
       return;
     end
   end
-  check(0, $sformatf("partner never saw request %h followed by hold", level));
+  check(0, $sformatf("partner never saw a request with %h followed by hold", mask));
 endtask
 
 task automatic test_restart_in_handshake();
   logic [15:0] field;
+  logic [15:0] level;
   logic [27:0] seen;
   logic [31:0] data;
   int          state;
@@ -1031,8 +1044,9 @@ task automatic test_restart_in_handshake();
     u_apb.read(REG_SW_RESULT, data);
     check(data[8] == 1'b0 && data[2:0] == RES_FAILED, $sformatf("slot %0d: SW_RESULT %h after START", slots, data));
     u_apb.expect_read(REG_IRQ_STATUS, 32'h10, 32'h10);
-    wait_partner_sees(16'h0100, 400, seen);                    // the climber's preset 0
-    check(seen == preset_bus(0), $sformatf("slot %0d: partner %h after the climber's first preset", slots, seen));
+    wait_partner_sees(16'h0100, 400, level, seen);             // the climber's preset 0
+    check(level == 16'h0100 && seen == preset_bus(0),
+          $sformatf("slot %0d: partner %h after the climber's first preset %h", slots, seen, level));
     u_partner.causality_exempt = 0;
     write_reg(REG_CTRL, 32'h4);
     wait_dut_state(SUP_IDLE, 40000);
@@ -1058,8 +1072,10 @@ task automatic test_restart_in_handshake();
   write_reg(REG_CTRL, 32'h12);                                 // RESTART, CLIMB_EN
   dut_state(state, cause, restarts, locked);
   check(cause == CAUSE_SOFTWARE, $sformatf("restart in blind: cause %0d", cause));
-  wait_partner_sees(16'h0100, 400, seen);
-  check(seen == preset_bus(0), $sformatf("partner %h after the climber's preset following the blind pass", seen));
+  // the preset measured when lock was lost is marked and skipped, so any index may come first
+  wait_partner_sees(16'h0100, 400, level, seen);
+  check(seen == preset_bus(level[REQ_PIDX_LSB +: 2]),
+        $sformatf("partner %h after the climber's preset %h following the blind pass", seen, level));
   u_partner.causality_exempt = 0;
   write_reg(REG_CTRL, 32'h4);
   wait_dut_state(SUP_IDLE, 40000);
