@@ -98,7 +98,7 @@ Second review
      - A partner preset that breaks our frame lock can never be left. The engine sends only hold and waits for a status it cannot receive, so every restart ends the same way.
      - high
      - A restart caused by lock runs a blind pass: hold, then a preset request without reading status, stepping through the presets on repeated failures. The climber skips presets marked as lock-breaking.
-     - not yet covered by a test
+     - ``lock_recovery`` (a blocked preset, from power-up and mid-climb)
    * - R2-2
      - An asynchronous clear of the captured bundle at reset assertion can leave the load flag and sign bit set while other bits are cleared, so the driver loads an out-of-limit value.
      - high
@@ -113,7 +113,7 @@ Second review
      - A stale "not updated" ends the initial hold after one frame, and a preset 2 reply is taken as preset 0's.
      - high
      - The engine ignores status for HOLD_MIN slots after it starts sending hold.
-     - ``make model``
+     - ``make model``, ``restart_in_handshake`` (the model's counterexamples)
    * - R2-5
      - The closed-eye figure at the data threshold has no slope for the middle eye, so the climb can converge with the eye closed.
      - medium
@@ -136,7 +136,7 @@ Third review
      - After a blind pass that does not bring lock back, the engine's init times out first, so the next restart is an engine failure without a blind pass and the recovery index stops.
      - high
      - An engine failure while the deframer has not been locked since the restart is recorded as lock not acquired, so every such restart runs a blind pass.
-     - not yet covered by a test
+     - ``engine_fail_no_lock``, ``lock_recovery``
    * - R3-2
      - Two parts whose presets break lock in both directions at once: each blind preset needs the other side's broken receiver.
      - high
@@ -156,7 +156,7 @@ Third review
      - The training timer covers about 33 windows and the local-done timer about two, so two parts that converge at different times miss each other's READY.
      - high
      - The training timer counts units of 16,384 slots and the specification states the rule for its value. The local-done timer counts slots since the last good frame.
-     - ``converge`` (default timers)
+     - ``slow_partner_done``, ``converge`` (default timers)
    * - R3-6
      - A toggle left at 1 across a transmit reset looks like a change and captures a bundle in motion.
      - medium
@@ -171,7 +171,7 @@ Third review
      - The recovery index can pick a preset already marked as lock-breaking.
      - medium
      - The recovery index skips presets in the climber's lock-breaking mask.
-     - ``restart_in_handshake``
+     - ``lock_recovery``, ``restart_in_handshake``
    * - R3-9
      - HOLD_MIN has no latency budget.
      - low
