@@ -192,35 +192,25 @@ module blt_regs #(
   };
 
   // APB ACCESS
-  // PREADY is a flop cleared by the synchronized reset, so an access that
-  // meets the end of reset waits one cycle and then completes against logic
-  // that is already running.
-  reg                    pready_q;
+  // PREADY is the synchronized reset itself, so it is low from the moment the
+  // reset asserts and high from the first cycle the logic runs.
   wire                   access;
   wire                   write;
   wire [WORD_ADDR_W-1:0] word;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pready_q <= 1'b0;
-    end else begin
-      pready_q <= 1'b1;
-    end
-  end
 
   // ADDRESS REGISTER
   // The word address and its one-hot decode are taken at every edge of a
   // transfer that does not complete there, the setup edge included. The read
   // mux, errors and write enables then start from flops in the access phase,
-  // so no path runs from PADDR to PRDATA, PSLVERR or a register.
-  reg [WORD_ADDR_W-1:0] word_q;
-  reg [  MAP_WORDS-1:0] word_hot_q;  // one select per word of the map
+  // so no path runs from PADDR to PRDATA, PSLVERR or a register. These flops
+  // have no reset so that they keep sampling a transfer held across a reset,
+  // which then completes in the first cycle out of reset. Every access is
+  // preceded by such a sample, so no access reads their initial value.
+  reg  [WORD_ADDR_W-1:0] word_q;
+  reg  [  MAP_WORDS-1:0] word_hot_q;  // one select per word of the map
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      word_q     <= {WORD_ADDR_W{1'b0}};
-      word_hot_q <= {MAP_WORDS{1'b0}};
-    end else if (psel && !(penable && pready)) begin
+  always @(posedge clk) begin
+    if (psel && !(penable && pready)) begin
       word_q <= paddr[APB_ADDR_W-1:2];
       word_hot_q <= (paddr[APB_ADDR_W-1:8] == 4'd0) ? ({{(MAP_WORDS - 1) {1'b0}}, 1'b1} << paddr[7:2]) :
           {MAP_WORDS{1'b0}};
@@ -231,7 +221,7 @@ module blt_regs #(
 
   // The reset also gates the output, so PREADY is low in reset even before
   // the first clock edge of a simulation that starts in reset.
-  assign pready = pready_q & rst_n;
+  assign pready = rst_n;
   assign access = psel & penable & pready;
   assign write  = access & pwrite;
 
@@ -877,7 +867,7 @@ module blt_regs #(
   assign error = ~mapped | (pwrite & read_only) | refused;
   assign write_ok = write & ~error;
 
-  assign prdata = read_data;
+  assign prdata = access ? read_data : 32'd0;
   assign pslverr = access & error;
   assign irq = irq_q;
 

@@ -6,7 +6,11 @@ module blt_reset_sync (
 );
 
   reg stage1_q;
+  // The released reset is also read as data (APB ready), which is safe
+  // because it is a flop of the same clock.
+  /* verilator lint_off SYNCASYNCNET */
   reg stage2_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin

@@ -30,8 +30,8 @@ module blt_regs_checker (
   assert property (@(posedge clk) !rst_n |-> !pready)
   else $error("registers: PREADY high in reset");
 
-  assert property (@(posedge clk) $rose(rst_n) |=> pready)
-  else $error("registers: PREADY not raised after reset");
+  assert property (@(posedge clk) rst_n |-> pready)
+  else $error("registers: PREADY low outside reset");
 
   // INTERRUPTS
   assert property (@(posedge clk) disable iff (!rst_n) irq_set != 8'd0 |=> (irq_status_q & $past(
