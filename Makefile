@@ -12,7 +12,7 @@ CC        ?= gcc
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model synth clean test-model test-unit test-top test-recovery test-train
+.PHONY: all lint test elab model synth clean test-model test-unit test-top test-regs test-recovery test-train
 
 all: lint test elab
 
@@ -25,7 +25,7 @@ lint-%:
 	$(SLANG) -q -Irtl/include -f rtl/blt_$*.f --top blt_top
 
 # TEST
-test: test-model test-unit test-top test-recovery test-train
+test: test-model test-unit test-top test-regs test-recovery test-train
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
@@ -36,6 +36,11 @@ test-unit:
 test-top:
 	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
 	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb.f TB_TOP=tb bash dv/run_tests.sh dv/tests/tests.list $(BUILD)/top
+
+test-regs:
+	$(PYTHON) dv/tests/check_header.py
+	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
+	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_regs.f TB_TOP=tb_regs bash dv/run_tests.sh dv/tests/regs.list $(BUILD)/regs
 
 test-recovery:
 	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
