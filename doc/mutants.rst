@@ -19,8 +19,8 @@ Running
 runs the rows of the units named. The runner first runs every selected test on an
 unchanged copy of the tree. It then makes one copy a row, with its own ``rtl/``
 and links to the rest of the tree, changes the one line, and runs the row's
-test from its line in the unit or top-level test list. Rows run in parallel,
-eight at a time, and each is stopped after 900 s (``MUTANT_TIMEOUT``).
+test from its line in its test list. Rows run in parallel, ``JOBS`` at a time,
+and each is stopped after 900 s (``MUTANT_TIMEOUT``).
 
 Every row ends with one of these results:
 
@@ -30,7 +30,8 @@ result         meaning
 killed         the test failed, by a mismatch, an assertion or its own cycle
                watchdog
 survived       the test passed
-waived         the test passed and the row carries a waiver
+waived         the test passed, the row carries a waiver and its proof passed
+unproved       the test passed and the row's waiver proof failed or did not run
 no-build       the simulator stopped before the testbench gave a verdict
 timeout        the wall-clock limit was reached
 gone           the old text is no longer in the file
@@ -87,7 +88,8 @@ add-sub           ``+`` and ``-`` swapped
 off-by-one        a constant one higher (one lower at its largest value)
 stuck-at-0        a selected bit replaced by ``1'b0``, or bit 0 of a plain
                   operand cleared by ``& ~1``
-drop-or-term      one operand of an OR dropped
+drop-or-term      one operand of an OR dropped (never the name of a called
+                  function)
 wrong-state       a state or code replaced by the next one of its group
 ================  =============================================================
 
@@ -97,14 +99,53 @@ Table rules
 - The table is committed before any of its rows is run.
 - A row leaves the table only if it does not build or its line is gone.
 - Later draws only add rows, and a unit is drawn once.
-- A survivor gets a new test, or is proved equivalent with eqy or mcy and
-  then waived with the reason in its ``waiver`` column. At most two rows are
-  waived.
-- The catching test is a name in the unit or top-level test list. A name listed
-  more than once runs its first line.
+- A survivor gets a new test, or is proved equivalent and then waived with
+  the reason in its ``waiver`` column. At most two rows are waived.
+- The catching test is a name in the unit, top-level or recovery test list,
+  which runs the first line of that name, or a name and seed
+  (``retrain/124``), which runs that line. A line without its own file lists
+  runs on its list's testbench.
 
-A moved line is found again by its old text, so edits elsewhere in a file do
-not drop its rows.
+A row keeps the line number of its draw. The runner takes the file as it was
+drawn from the commit that added the row (or from the newest earlier version
+that still holds the old text on that line), matches its lines against the
+current file and changes the line that the drawn one became. Edits elsewhere in
+a file therefore neither drop a row nor move it onto another line with the same
+text, which is common in state machines. A row whose line was itself edited is
+gone.
+
+Equivalence proofs
+------------------
+
+A waiver stands on a formal proof in ``dv/mutants/proof/``, named after the
+row (``m27_owner.sby``). The runner runs it with SymbiYosys whenever the row's
+test passes, in the row's copy, where ``rtl/`` holds the changed line and
+``gold/`` the unchanged RTL. The row is waived only while the proof passes.
+
+We use SymbiYosys with the PDR engine rather than eqy or mcy. eqy compares
+the two designs cut at their matching registers, while the rows we waive are
+equivalent only in the states reachable from reset. mcy draws its own faults
+and cannot take the rows of this table. A proof therefore either builds a miter
+of the unchanged and the changed module and starts both from the reset state,
+or shows that the state in which the row changes the design is never reached.
+Each proof was also run against a real difference, to be sure that it can
+fail.
+
+==========  ==================================================================
+proof       what it shows
+==========  ==================================================================
+m01_stall   With the deframer, its clock gate, the receive glue and the
+            bundle launch wired as in ``blt_top`` and every other input free,
+            the launch never sees ``frame_pending`` high for 36 cycles without
+            a frame end. The glue masks ``frame_pending`` while the deframer
+            clock is stopped, and a running deframer ends a frame every 12
+            cycles. Fed the deframer's unmasked output the proof fails, as it
+            should.
+m27_owner   The receive glue with and without the row's change gives the same
+            outputs from reset for every input sequence, in both builds. No
+            logic tells the software owner from no owner. Run on M23, whose
+            equivalence rests on the eye monitor, the same miter fails.
+==========  ==================================================================
 
 Shares
 ------
@@ -120,10 +161,10 @@ unit                            control  data  total  draw
 ==============================  =======  ====  =====  ======
 deframer                        2        2     4      1
 framer and crossing             2        2     4      1
-request engine                  2        1     3
-responder                       1        2     3
-supervisor                      2        1     3
-registers                       2        3     5
+request engine                  2        1     3      4
+responder                       1        2     3      4
+supervisor                      2        1     3      5
+registers                       2        3     5      5
 eye monitor                     2        2     4      2
 hill climber                    2        2     4      3
 total                           15       15    30
@@ -132,33 +173,79 @@ total                           15       15    30
 Results
 -------
 
-All rows were run with ``make mutants``. The framer and crossing rows ended
-as no-baseline. Their top-level tests do not pass on the unchanged design yet,
-because the request engine and responder are not written, so these rows are
-not yet measured.
+Each row was last run with the target below, on the tree of the time. Every
+run checks its tests on the unchanged design first, and a row whose test did
+not pass there is listed as no-baseline and not counted.
 
-====  ========  ========================  =======  ===========  ===========
-id    unit      line                      class    test         result
-====  ========  ========================  =======  ===========  ===========
-M01   framer    blt_bundle_launch.v:74    control  retrain      no-baseline
-M02   framer    blt_bundle_capture.v:62   control  hs_case      no-baseline
-M03   deframer  blt_deframer.v:301        control  deframer     killed
-M04   deframer  blt_deframer.v:355        control  deframer     killed
-M05   framer    blt_bundle_capture.v:88   data     hs_case      no-baseline
-M06   framer    blt_bundle_capture.v:125  data     hs_case      no-baseline
-M07   deframer  blt_deframer.v:263        data     deframer     killed
-M08   deframer  blt_deframer.v:135        data     deframer     killed
-M09   eye       blt_eye_search.v:125      data     eye          killed
-M10   eye       blt_adder_tree.v:83       data     eye          killed
-M11   eye       blt_eye_monitor.v:195     control  eye          killed
-M12   eye       blt_eye_monitor.v:183     control  eye          killed
-M13   climber   blt_hill_climber.v:512    control  climber      killed
-M14   climber   blt_hill_climber.v:531    data     climber      killed
-M15   climber   blt_hill_climber.v:453    control  climber      killed
-M16   climber   blt_hill_climber.v:372    data     climber      survived
-====  ========  ========================  =======  ===========  ===========
+- ``make mutants UNITS="framer"`` for M01, M02, M05 and M06
+- ``make mutants UNITS="deframer eye climber"`` for M03, M04 and M07 to M16
+- ``make mutants UNITS="req_engine responder"`` for M19, M21 and M22
+- ``dv/mutants/run.sh`` on the committed table, with the settings of
+  ``make mutants``, for the request engine rows M17, M18 and M20, because the
+  working table already named a new test for M17
+- ``make mutants UNITS="supervisor registers"`` for M23, M24 and M27 to M29
+- ``make mutants UNITS="supervisor"`` for M25, M26 and M30
 
-M16 is not equivalent. With it, the climber's reason reads converged instead
-of running from the start of a climb, while HCL_RESULT must read 0 (running)
-until the climb ends. The climber test compares the reason only at the end of
-a climb, so it needs a check that the reason is 0 while busy is high.
+====  ==========  =========================  =======  ==============  ========
+id    unit        line                       class    test            result
+====  ==========  =========================  =======  ==============  ========
+M01   framer      blt_bundle_launch.v:74     control  retrain         waived
+M02   framer      blt_bundle_capture.v:62    control  hs_case         killed
+M03   deframer    blt_deframer.v:301         control  deframer        killed
+M04   deframer    blt_deframer.v:355         control  deframer        killed
+M05   framer      blt_bundle_capture.v:88    data     hs_case         killed
+M06   framer      blt_bundle_capture.v:125   data     hs_case         killed
+M07   deframer    blt_deframer.v:263         data     deframer        killed
+M08   deframer    blt_deframer.v:135         data     deframer        killed
+M09   eye         blt_eye_search.v:125       data     eye             killed
+M10   eye         blt_adder_tree.v:83        data     eye             killed
+M11   eye         blt_eye_monitor.v:195      control  eye             killed
+M12   eye         blt_eye_monitor.v:183      control  eye             killed
+M13   climber     blt_hill_climber.v:512     control  climber         killed
+M14   climber     blt_hill_climber.v:531     data     climber         killed
+M15   climber     blt_hill_climber.v:453     control  climber         killed
+M16   climber     blt_hill_climber.v:372     data     climber         killed
+M17   req_engine  blt_req_engine.v:287       control  silent_partner  survived
+M18   req_engine  blt_req_engine.v:257       control  restart_causes  killed
+M19   responder   blt_responder.v:44         control  hs_case         killed
+M20   req_engine  blt_req_engine.v:309       data     hs_case         killed
+M21   responder   blt_responder.v:122        data     hs_case         killed
+M22   responder   blt_responder.v:142        data     offset_sweep    killed
+M23   registers   blt_rx_glue.v:187          control  retrain         survived
+M24   registers   blt_regs.v:462             data     retrain/124     survived
+M25   supervisor  blt_supervisor.v:291       control  silent_partner  killed
+M26   supervisor  blt_supervisor.v:338       control  restart_causes  killed
+M27   registers   blt_rx_glue.v:179          control  retrain         survived
+M28   registers   blt_regs.v:692             data     crc_handshake   killed
+M29   registers   blt_regs.v:461             data     retrain/124     survived
+M30   supervisor  blt_supervisor.v:333       data     handover        killed
+====  ==========  =========================  =======  ==============  ========
+
+Lines are given as drawn. Every row had a baseline in its last run. Of the 30,
+24 are killed, one is waived and five survive.
+
+M01 is waived. It removes the stalled-frame term from the launch request,
+which no input of ``blt_top`` can reach (proof m01_stall).
+
+M27 is equivalent (proof m27_owner). Its waiver was added after its run, so the
+table above shows the run's result.
+
+M23 is equivalent in the present design as well, because leaving mission
+aborts a background window. The aborted window gives no done pulse, and the
+next window start sets the owner again, so the owner that the row leaves behind
+is never read. It was not equivalent when drawn, before the abort was added.
+With M01 and M27 waived no waiver is left for it. Its row now names bg_abort,
+the test written for a background window left behind by a restart, which has
+not been run against it yet.
+
+The other survivors are not equivalent:
+
+- M17 leaves out the failure pulse when the hold wait times out with the
+  retries spent. Only a climber command can make the supervisor restart on
+  it, and silent_partner fails only software commands. Its row now names
+  engine_fail_in_training, which lets the partner answer the climber's first
+  request and then keep its statuses, and expects the restart with cause 1
+  (request engine failed). This has not been run yet.
+- M24 and M29 make BG_HEIGHT and BG_CFG read 1 in the build without the
+  background monitor, where registers of a left-out feature must read 0. No
+  test reads them in that build, and a test has been asked for.

@@ -15,15 +15,26 @@ make_copy() {
   done
 }
 
+# Test lists and the testbench of their short lines (name seed options)
+TEST_LISTS="dv/unit/units.list:- dv/tests/tests.list:${TB_FILES:-}:${TB_TOP:-}
+  dv/tests/recovery.list:rtl/blt_rtl.f,dv/tb/tb_recovery.f:tb_recovery"
+export TEST_LISTS
+
 # Result of one test in one copy: pass, fail, no-verdict or timeout. A test is
 # a name, which runs its first line, or name/seed for one line of that name.
+# A short line is written out with its list's testbench.
 run_test() {
-  local dir=$1 name=${2%%/*} seed= line list status
+  local dir=$1 name=${2%%/*} seed= line entry list bench status
   [[ $2 == */* ]] && seed=${2#*/}
-  for list in dv/unit/units.list dv/tests/tests.list; do
-    line=$(awk -v name="$name" -v seed="$seed" '!/^[ \t]*(#|$)/ { n = ($1 == "xfail") ? 2 : 1
-      s = ($(n + 1) ~ /^[0-9]+$/) ? $(n + 1) : $(n + 3)
-      if ($n == name && (seed == "" || s == seed)) { print; exit } }' "$list")
+  for entry in $TEST_LISTS; do
+    list=${entry%%:*} bench=${entry#*:}
+    line=$(awk -v name="$name" -v seed="$seed" -v bench="${bench/:/ }" '!/^[ \t]*(#|$)/ {
+      n = ($1 == "xfail") ? 2 : 1
+      short = ($(n + 1) ~ /^[0-9]+$/)
+      s = short ? $(n + 1) : $(n + 3)
+      if ($n == name && (seed == "" || s == seed)) {
+        if (short && bench != "-") $n = $n " " bench
+        print; exit } }' "$list")
     [ -n "$line" ] && break
   done
   [ -n "$line" ] || { echo no-test; return; }
