@@ -40,15 +40,15 @@ test-top:
 test-regs:
 	$(PYTHON) dv/tests/check_header.py
 	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
-	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_regs.f TB_TOP=tb_regs bash dv/run_tests.sh dv/tests/regs.list $(BUILD)/regs
+	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_link.f TB_TOP=tb_link bash dv/run_tests.sh dv/tests/regs.list $(BUILD)/regs
 
 test-recovery:
 	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
-	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_recovery.f TB_TOP=tb_recovery bash dv/run_tests.sh dv/tests/recovery.list $(BUILD)/recovery
+	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_link.f TB_TOP=tb_link bash dv/run_tests.sh dv/tests/recovery.list $(BUILD)/recovery
 
 test-train:
 	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
-	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_train.f TB_TOP=tb_train bash dv/run_tests.sh dv/tests/train.list $(BUILD)/train/logs
+	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_link.f TB_TOP=tb_link bash dv/run_tests.sh dv/tests/train.list $(BUILD)/train/logs
 	$(PYTHON) dv/tests/check_train.py
 
 # ELAB

@@ -1,6 +1,6 @@
 // CYCLE LIMITS
 
-function automatic longint default_cycles(string name);
+function automatic longint recovery_cycles(string name);
   case (name)
     "lock_recovery":           return 8000000;
     "engine_fail_no_lock":     return 100000;
@@ -8,7 +8,7 @@ function automatic longint default_cycles(string name);
     "handshake_count":         return 3000000;
     "bg_abort":                return 600000;
     "slow_partner_done":       return 100000;
-    default:                   return 100000;
+    default:                   return 0;
   endcase
 endfunction
 
@@ -107,9 +107,11 @@ function automatic void unapplied_edge(string what);
   $error("partner did not apply %s", what);
 endfunction
 
+// The log and its check run in the recovery tests only.
 initial forever begin
   logic [15:0] req;
   @(u_partner.rx_good_ev);
+  if (test_group != GROUP_RECOVERY) continue;
   req = u_partner.rx_req;
   if (frame_log_enable) begin
     frame_log_at.push_back(cycle);
@@ -165,37 +167,6 @@ initial forever begin
 end
 
 // COMMON STEPS
-
-// The partner takes the specification's presets and limits, as carried by
-// the field include.
-task automatic partner_defaults();
-  logic [COEF_BUS_W-1:0] table_row [4];
-  table_row[0] = PRESET0_INIT;
-  table_row[1] = PRESET1_INIT;
-  table_row[2] = PRESET2_INIT;
-  table_row[3] = PRESET3_INIT;
-  for (int p = 0; p < 4; p++)
-    for (int t = 0; t < 4; t++) u_partner.preset_tab[p][t] = table_row[p][COEF_W*t +: COEF_W];
-  for (int t = 0; t < 4; t++) u_partner.pc[t] = table_row[0][COEF_W*t +: COEF_W];
-endtask
-
-// The partner side of the ready exchange: READY once ours is seen, mission
-// after its own wait.
-task automatic partner_finish();
-  wait (u_partner.rx_sts[STS_READY_BIT] == 1'b1);
-  u_partner.wait_tx_frames(2);
-  u_partner.set_ready(1);
-  u_partner.wait_tx_frames(16);
-  u_partner.set_mode(u_partner.PM_MISSION);
-endtask
-
-task automatic expect_reg(input logic [11:0] address, input logic [31:0] expected, input logic [31:0] mask,
-                          input string what);
-  logic [31:0] data;
-  read_reg(address, data);
-  check((data & mask) == (expected & mask), $sformatf("%s: read 0x%08h, expected 0x%08h under mask 0x%08h",
-                                                      what, data, expected, mask));
-endtask
 
 function automatic string int_list(int values [$]);
   string text;
@@ -648,7 +619,7 @@ endtask
 
 // TEST SELECTION
 
-task automatic run_test(input string name);
+task automatic run_recovery_test(input string name);
   case (name)
     "lock_recovery":           test_lock_recovery();
     "engine_fail_no_lock":     test_engine_fail_no_lock();

@@ -1,6 +1,6 @@
 // CYCLE LIMITS
 
-function automatic longint default_cycles(string name);
+function automatic longint regs_cycles(string name);
   case (name)
     "reg_reset_values": return 20000;
     "reg_access":       return 40000;
@@ -8,42 +8,9 @@ function automatic longint default_cycles(string name);
     "reg_saturate":     return 2000000;
     "reg_reset_access": return 40000;
     "bg_results":       return 3000000;
-    default:            return 100000;
+    default:            return 0;
   endcase
 endfunction
-
-// COMMON STEPS
-
-// The partner takes the specification's presets and limits, as carried by
-// the field include.
-task automatic partner_defaults();
-  logic [COEF_BUS_W-1:0] table_row [4];
-  table_row[0] = PRESET0_INIT;
-  table_row[1] = PRESET1_INIT;
-  table_row[2] = PRESET2_INIT;
-  table_row[3] = PRESET3_INIT;
-  for (int p = 0; p < 4; p++)
-    for (int t = 0; t < 4; t++) u_partner.preset_tab[p][t] = table_row[p][COEF_W*t +: COEF_W];
-  for (int t = 0; t < 4; t++) u_partner.pc[t] = table_row[0][COEF_W*t +: COEF_W];
-endtask
-
-// The partner side of the ready exchange: READY once ours is seen, mission
-// after its own wait.
-task automatic partner_finish();
-  wait (u_partner.rx_sts[STS_READY_BIT] == 1'b1);
-  u_partner.wait_tx_frames(2);
-  u_partner.set_ready(1);
-  u_partner.wait_tx_frames(16);
-  u_partner.set_mode(u_partner.PM_MISSION);
-endtask
-
-task automatic expect_reg(input logic [11:0] address, input logic [31:0] expected, input logic [31:0] mask,
-                          input string what);
-  logic [31:0] data;
-  read_reg(address, data);
-  check((data & mask) == (expected & mask), $sformatf("%s: read 0x%08h, expected 0x%08h under mask 0x%08h",
-                                                      what, data, expected, mask));
-endtask
 
 // REGISTER TABLE
 
@@ -895,7 +862,7 @@ endtask
 
 // DISPATCH
 
-task automatic run_test(input string name);
+task automatic run_regs_test(input string name);
   case (name)
     "reg_reset_values": test_reg_reset_values();
     "reg_access":       test_reg_access();

@@ -1,6 +1,6 @@
 // CYCLE LIMITS
 
-function automatic longint default_cycles(string name);
+function automatic longint train_cycles(string name);
   case (name)
     "eye_match":     return 200000;
     "eye_edge20":    return 25000000;
@@ -8,7 +8,7 @@ function automatic longint default_cycles(string name);
     "partner_max":   return 4000000;
     "closed_start":  return 4000000;
     "mission_power": return 3000000;
-    default:         return 100000;
+    default:         return 0;
   endcase
 endfunction
 
@@ -79,28 +79,6 @@ endtask
 function automatic logic [31:0] eye_cfg_word();
   return {8'd0, 8'(eye_settle), 6'd0, 2'(eye_scale), 3'd0, 5'(eye_n)};
 endfunction
-
-// The partner takes the specification's presets and limits, as carried by
-// the field include.
-task automatic partner_defaults();
-  logic [COEF_BUS_W-1:0] table_row [4];
-  table_row[0] = PRESET0_INIT;
-  table_row[1] = PRESET1_INIT;
-  table_row[2] = PRESET2_INIT;
-  table_row[3] = PRESET3_INIT;
-  for (int p = 0; p < 4; p++)
-    for (int t = 0; t < 4; t++) u_partner.preset_tab[p][t] = table_row[p][COEF_W*t +: COEF_W];
-  for (int t = 0; t < 4; t++) u_partner.pc[t] = table_row[0][COEF_W*t +: COEF_W];
-  u_partner.lim_min[0] = CM2_MIN_INIT;
-  u_partner.lim_max[0] = CM2_MAX_INIT;
-  u_partner.lim_min[1] = CM1_MIN_INIT;
-  u_partner.lim_max[1] = CM1_MAX_INIT;
-  u_partner.lim_min[2] = C0_MIN_INIT;
-  u_partner.lim_max[2] = C0_MAX_INIT;
-  u_partner.lim_min[3] = CP1_MIN_INIT;
-  u_partner.lim_max[3] = CP1_MAX_INIT;
-  u_partner.sum_max = SUM_MAX_INIT;
-endtask
 
 // Sets the partner driver before its reset ends, from +PRESET=p or
 // +COEF=cm2,cm1,c0,cp1, so the whole record runs at one setting.
@@ -220,16 +198,6 @@ initial begin
     end
   end
 end
-
-// The partner side of the ready exchange: READY once ours is seen, mission
-// after its own wait.
-task automatic partner_finish();
-  wait (u_partner.rx_sts[STS_READY_BIT] == 1'b1);
-  u_partner.wait_tx_frames(2);
-  u_partner.set_ready(1);
-  u_partner.wait_tx_frames(16);
-  u_partner.set_mode(u_partner.PM_MISSION);
-endtask
 
 task automatic put_partner();
   put_result($sformatf("partner_coef %0d %0d %0d %0d", u_partner.pc[0], u_partner.pc[1], u_partner.pc[2],
@@ -504,7 +472,7 @@ endtask
 
 // TEST SELECTION
 
-task automatic run_test(input string name);
+task automatic run_train_test(input string name);
   case (name)
     "eye_match":     test_eye_match();
     "eye_edge20":    test_eye_match();

@@ -15,4 +15,4 @@ dv/checkers/blt_regs_checker.sv
 dv/checkers/blt_req_engine_checker.sv
 dv/checkers/blt_responder_checker.sv
 dv/checkers/blt_supervisor_checker.sv
-dv/tb/tb_regs.sv
+dv/tb/tb_link.sv

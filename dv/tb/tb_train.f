@@ -1,16 +1,0 @@
-+incdir+rtl/include
-+incdir+dv/tests
-dv/tb/blt_partner.sv
-dv/tb/blt_afe_model.sv
-dv/tb/blt_apb_bfm.sv
-dv/tb/blt_tx_monitor.sv
-dv/checkers/blt_top_checker.sv
-dv/checkers/blt_top_bind.sv
-dv/checkers/blt_bundle_checker.sv
-dv/checkers/blt_deframer_checker.sv
-dv/checkers/blt_eye_checker.sv
-dv/checkers/blt_framer_checker.sv
-dv/checkers/blt_hill_climber_checker.sv
-dv/checkers/blt_regs_checker.sv
-dv/checkers/blt_supervisor_checker.sv
-dv/tb/tb_train.sv
