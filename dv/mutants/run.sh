@@ -17,7 +17,8 @@ make_copy() {
 
 # Test lists and the testbench of their short lines (name seed options)
 TEST_LISTS="dv/unit/units.list:- dv/tests/tests.list:${TB_FILES:-}:${TB_TOP:-}
-  dv/tests/recovery.list:rtl/blt_rtl.f,dv/tb/tb_recovery.f:tb_recovery"
+  dv/tests/recovery.list:rtl/blt_rtl.f,dv/tb/tb_link.f:tb_link
+  dv/tests/regs.list:rtl/blt_rtl.f,dv/tb/tb_link.f:tb_link"
 export TEST_LISTS
 
 # Result of one test in one copy: pass, fail, no-verdict or timeout. A test is
@@ -102,7 +103,8 @@ echo "$rows" | awk -F'\t' -v units="$UNITS" 'units == "  " || index(units, " " $
 
 echo "$rows" | xargs -P "${JOBS:-8}" -d '\n' -I{} bash -c 'row_line "$1"' _ {} | sort -b -k2,2 | tee "$out/results.txt"
 
-waived=$(echo "$rows" | awk -F'\t' '$10 != "-"' | wc -l)
+# A row proved equivalent is not a waiver; a waiver is a row kept without a proof.
+waived=$(echo "$rows" | awk -F'\t' '$10 != "-" && $10 !~ /^equivalent/' | wc -l)
 [ "$waived" -le 2 ] || echo "$waived rows waived, at most 2 are allowed"
 echo "$(grep -c '^killed' "$out/results.txt") killed, $(grep -vc '^killed\|^waived' "$out/results.txt") not killed"
 [ "$waived" -le 2 ] && [ -s "$out/results.txt" ] && ! grep -qv '^killed\|^waived' "$out/results.txt"
