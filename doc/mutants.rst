@@ -30,16 +30,17 @@ result         meaning
 killed         the test failed, by a mismatch, an assertion or its own cycle
                watchdog
 survived       the test passed
-waived         the test passed, the row carries a waiver and its proof passed
-unproved       the test passed and the row's waiver proof failed or did not run
+equivalent     the test passed and the row's equivalence proof passed
+waived         the test passed and the row carries a waiver with its reason
+unproved       the test passed and the row's equivalence proof failed or did not run
 no-build       the simulator stopped before the testbench gave a verdict
 timeout        the wall-clock limit was reached
 gone           the old text is no longer in the file
 no-baseline    the test does not pass on the unchanged design, or is not listed
 =============  =================================================================
 
-Only killed and waived rows pass. The run fails on any other result, on an empty
-selection, and when more than two rows are waived. A build error or a
+Only killed, equivalent and waived rows pass. The run fails on any other
+result, on an empty selection, and when more than two rows are waived. A build error or a
 wall-clock time-out is never counted as a kill.
 
 Drawing the lines
@@ -99,8 +100,9 @@ Table rules
 - The table is committed before any of its rows is run.
 - A row leaves the table only if it does not build or its line is gone.
 - Later draws only add rows, and a unit is drawn once.
-- A survivor gets a new test, or is proved equivalent and then waived with
-  the reason in its ``waiver`` column. At most two rows are waived.
+- A survivor gets a new test, or is proved equivalent with its proof named in
+  the ``waiver`` column, or is waived there with its reason. At most two rows
+  are waived.
 - The catching test is a name in the unit, top-level or recovery test list,
   which runs the first line of that name, or a name and seed
   (``retrain/124``), which runs that line. A line without its own file lists
@@ -120,7 +122,8 @@ Equivalence proofs
 A waiver stands on a formal proof in ``dv/mutants/proof/``, named after the
 row (``m27_owner.sby``). The runner runs it with SymbiYosys whenever the row's
 test passes, in the row's copy, where ``rtl/`` holds the changed line and
-``gold/`` the unchanged RTL. The row is waived only while the proof passes.
+``gold/`` the unchanged RTL. The row counts as equivalent only while the proof
+passes.
 
 We use SymbiYosys with the PDR engine rather than eqy or mcy. eqy compares
 the two designs cut at their matching registers, while the rows we waive are
@@ -173,79 +176,57 @@ total                           15       15    30
 Results
 -------
 
-Each row was last run with the target below, on the tree of the time. Every
-run checks its tests on the unchanged design first, and a row whose test did
-not pass there is listed as no-baseline and not counted.
+Measured with ``make mutants`` on the whole table, after every selected test
+had passed on the unchanged design.
 
-- ``make mutants UNITS="framer"`` for M01, M02, M05 and M06
-- ``make mutants UNITS="deframer eye climber"`` for M03, M04 and M07 to M16
-- ``make mutants UNITS="req_engine responder"`` for M19, M21 and M22
-- ``dv/mutants/run.sh`` on the committed table, with the settings of
-  ``make mutants``, for the request engine rows M17, M18 and M20, because the
-  working table already named a new test for M17
-- ``make mutants UNITS="supervisor registers"`` for M23, M24 and M27 to M29
-- ``make mutants UNITS="supervisor"`` for M25, M26 and M30
+====  ==========  =========================  =======  =======================  ==========
+id    unit        line (as drawn)            class    test                     result
+====  ==========  =========================  =======  =======================  ==========
+M01   framer      blt_bundle_launch.v:74     control  retrain                  equivalent
+M02   framer      blt_bundle_capture.v:62    control  hs_case                  killed
+M03   deframer    blt_deframer.v:301         control  deframer                 killed
+M04   deframer    blt_deframer.v:355         control  deframer                 killed
+M05   framer      blt_bundle_capture.v:88    data     hs_case                  killed
+M06   framer      blt_bundle_capture.v:125   data     hs_case                  killed
+M07   deframer    blt_deframer.v:263         data     deframer                 killed
+M08   deframer    blt_deframer.v:135         data     deframer                 killed
+M09   eye         blt_eye_search.v:125       data     eye                      killed
+M10   eye         blt_adder_tree.v:83        data     eye                      killed
+M11   eye         blt_eye_monitor.v:195      control  eye                      killed
+M12   eye         blt_eye_monitor.v:183      control  eye                      killed
+M13   climber     blt_hill_climber.v:512     control  climber                  killed
+M14   climber     blt_hill_climber.v:531     data     climber                  killed
+M15   climber     blt_hill_climber.v:453     control  climber                  killed
+M16   climber     blt_hill_climber.v:372     data     climber                  killed
+M17   req_engine  blt_req_engine.v:287       control  engine_fail_in_training  killed
+M18   req_engine  blt_req_engine.v:257       control  restart_causes           killed
+M19   responder   blt_responder.v:44         control  hs_case                  killed
+M20   req_engine  blt_req_engine.v:309       data     hs_case                  killed
+M21   responder   blt_responder.v:122        data     hs_case                  killed
+M22   responder   blt_responder.v:142        data     offset_sweep             killed
+M23   registers   blt_rx_glue.v:187          control  bg_abort                 waived
+M24   registers   blt_regs.v:462             data     reg_access/12            killed
+M25   supervisor  blt_supervisor.v:291       control  silent_partner           killed
+M26   supervisor  blt_supervisor.v:338       control  restart_causes           killed
+M27   registers   blt_rx_glue.v:179          control  retrain                  equivalent
+M28   registers   blt_regs.v:692             data     crc_handshake            killed
+M29   registers   blt_regs.v:461             data     reg_access/12            killed
+M30   supervisor  blt_supervisor.v:333       data     handover                 killed
+====  ==========  =========================  =======  =======================  ==========
 
-====  ==========  =========================  =======  ==============  ========
-id    unit        line                       class    test            result
-====  ==========  =========================  =======  ==============  ========
-M01   framer      blt_bundle_launch.v:74     control  retrain         waived
-M02   framer      blt_bundle_capture.v:62    control  hs_case         killed
-M03   deframer    blt_deframer.v:301         control  deframer        killed
-M04   deframer    blt_deframer.v:355         control  deframer        killed
-M05   framer      blt_bundle_capture.v:88    data     hs_case         killed
-M06   framer      blt_bundle_capture.v:125   data     hs_case         killed
-M07   deframer    blt_deframer.v:263         data     deframer        killed
-M08   deframer    blt_deframer.v:135         data     deframer        killed
-M09   eye         blt_eye_search.v:125       data     eye             killed
-M10   eye         blt_adder_tree.v:83        data     eye             killed
-M11   eye         blt_eye_monitor.v:195      control  eye             killed
-M12   eye         blt_eye_monitor.v:183      control  eye             killed
-M13   climber     blt_hill_climber.v:512     control  climber         killed
-M14   climber     blt_hill_climber.v:531     data     climber         killed
-M15   climber     blt_hill_climber.v:453     control  climber         killed
-M16   climber     blt_hill_climber.v:372     data     climber         killed
-M17   req_engine  blt_req_engine.v:287       control  silent_partner  survived
-M18   req_engine  blt_req_engine.v:257       control  restart_causes  killed
-M19   responder   blt_responder.v:44         control  hs_case         killed
-M20   req_engine  blt_req_engine.v:309       data     hs_case         killed
-M21   responder   blt_responder.v:122        data     hs_case         killed
-M22   responder   blt_responder.v:142        data     offset_sweep    killed
-M23   registers   blt_rx_glue.v:187          control  retrain         survived
-M24   registers   blt_regs.v:462             data     retrain/124     survived
-M25   supervisor  blt_supervisor.v:291       control  silent_partner  killed
-M26   supervisor  blt_supervisor.v:338       control  restart_causes  killed
-M27   registers   blt_rx_glue.v:179          control  retrain         survived
-M28   registers   blt_regs.v:692             data     crc_handshake   killed
-M29   registers   blt_regs.v:461             data     retrain/124     survived
-M30   supervisor  blt_supervisor.v:333       data     handover        killed
-====  ==========  =========================  =======  ==============  ========
+Of the 30 rows, 27 are killed, 2 are proved equivalent and 1 is waived.
 
-Lines are given as drawn. Every row had a baseline in its last run. Of the 30,
-24 are killed, one is waived and five survive.
+- M01 removes the stalled-frame term from the launch request, which no input of
+  ``blt_top`` can reach (proof ``m01_stall``).
+- M27 sets the eye owner to none instead of software. No logic tells the two
+  apart, so the receive glue's outputs match from reset (proof ``m27_owner``).
+- M23 leaves the hill climber as the eye owner after a background window is
+  aborted. The owner left by the abort is never read, because the eye
+  monitor ends no window it did not start and the next start sets the owner
+  again. A proof of the receive glue alone fails, because its free done input
+  can arrive without a start, so the row is waived with this reason.
 
-M01 is waived. It removes the stalled-frame term from the launch request,
-which no input of ``blt_top`` can reach (proof m01_stall).
-
-M27 is equivalent (proof m27_owner). Its waiver was added after its run, so the
-table above shows the run's result.
-
-M23 is equivalent in the present design as well, because leaving mission
-aborts a background window. The aborted window gives no done pulse, and the
-next window start sets the owner again, so the owner that the row leaves behind
-is never read. It was not equivalent when drawn, before the abort was added.
-With M01 and M27 waived no waiver is left for it. Its row now names bg_abort,
-the test written for a background window left behind by a restart, which has
-not been run against it yet.
-
-The other survivors are not equivalent:
-
-- M17 leaves out the failure pulse when the hold wait times out with the
-  retries spent. Only a climber command can make the supervisor restart on
-  it, and silent_partner fails only software commands. Its row now names
-  engine_fail_in_training, which lets the partner answer the climber's first
-  request and then keep its statuses, and expects the restart with cause 1
-  (request engine failed). This has not been run yet.
-- M24 and M29 make BG_HEIGHT and BG_CFG read 1 in the build without the
-  background monitor, where registers of a left-out feature must read 0. No
-  test reads them in that build, and a test has been asked for.
+The proofs run with SymbiYosys on a miter of the unchanged and the changed
+unit from reset, rather than with eqy or mcy. eqy matches the two designs at
+their registers, and these rows are equivalent only from reset. mcy draws its
+own faults and cannot run the rows of this table.

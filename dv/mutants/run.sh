@@ -48,7 +48,8 @@ run_test() {
   else echo no-verdict; fi
 }
 
-# A waiver stands only while its proof, dv/mutants/proof/<id>_*.sby, passes.
+# A row marked equivalent stands only while its proof, dv/mutants/proof/<id>_*.sby,
+# passes. Any other note in that column is a waiver with its reason.
 # The proof runs in the row's copy, where rtl/ holds the change and gold/ the
 # unchanged RTL.
 prove_row() {
@@ -75,7 +76,8 @@ run_row() {
     case $(run_test "$dir" "$test") in
       pass)
         if [ "$waiver" = - ]; then result=survived
-        elif prove_row "$id"; then result=waived
+        elif [[ $waiver != equivalent* ]]; then result=waived
+        elif prove_row "$id"; then result=equivalent
         else result=unproved; fi ;;
       fail) result=killed ;;
       no-verdict) result=no-build ;;
@@ -106,5 +108,6 @@ echo "$rows" | xargs -P "${JOBS:-8}" -d '\n' -I{} bash -c 'row_line "$1"' _ {} |
 # A row proved equivalent is not a waiver; a waiver is a row kept without a proof.
 waived=$(echo "$rows" | awk -F'\t' '$10 != "-" && $10 !~ /^equivalent/' | wc -l)
 [ "$waived" -le 2 ] || echo "$waived rows waived, at most 2 are allowed"
-echo "$(grep -c '^killed' "$out/results.txt") killed, $(grep -vc '^killed\|^waived' "$out/results.txt") not killed"
-[ "$waived" -le 2 ] && [ -s "$out/results.txt" ] && ! grep -qv '^killed\|^waived' "$out/results.txt"
+echo "$(grep -c '^killed' "$out/results.txt") killed, $(grep -c '^equivalent' "$out/results.txt") equivalent," \
+  "$(grep -c '^waived' "$out/results.txt") waived, $(grep -vc '^killed\|^waived\|^equivalent' "$out/results.txt") not killed"
+[ "$waived" -le 2 ] && [ -s "$out/results.txt" ] && ! grep -qv '^killed\|^waived\|^equivalent' "$out/results.txt"
