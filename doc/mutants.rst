@@ -119,8 +119,8 @@ gone.
 Equivalence proofs
 ------------------
 
-A waiver stands on a formal proof in ``dv/mutants/proof/``, named after the
-row (``m27_owner.sby``). The runner runs it with SymbiYosys whenever the row's
+An equivalent row stands on a formal proof in ``dv/mutants/proof/``, named
+after the row (``m27_owner.sby``). The runner runs it with SymbiYosys whenever the row's
 test passes, in the row's copy, where ``rtl/`` holds the changed line and
 ``gold/`` the unchanged RTL. The row counts as equivalent only while the proof
 passes.
