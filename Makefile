@@ -12,12 +12,23 @@ CC        ?= gcc
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model synth clean test-model test-unit test-top test-regs test-recovery test-train
+.PHONY: all lint lint-options test elab model synth clean test-model test-unit test-top test-regs test-recovery test-train
 
 all: lint test elab
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-options
+
+# An illegal build option must stop elaboration with an error naming it.
+lint-options:
+	@mkdir -p $(BUILD)/lint
+	for option in BG_MONITOR=2 CM2_SEARCH=2; do \
+	  name=$${option%%=*}; \
+	  if $(VERILATOR) --lint-only -Irtl/include -f rtl/blt_rtl.f --top-module blt_top -G$$option \
+	    > $(BUILD)/lint/$$name.log 2>&1; then echo "illegal $$option accepted"; exit 1; fi; \
+	  grep -q "blt_param_error_$${name}_must_be_0_or_1" $(BUILD)/lint/$$name.log \
+	    || { echo "no error naming $$name"; exit 1; }; \
+	done
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
