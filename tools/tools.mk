@@ -44,3 +44,6 @@ endef
 
 # Random initial state of every register in the design, for the test option @random_init.
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module blt_top
+
+# Commands that CI checks for before it runs.
+TOOL_COMMANDS = $(POPPY) $(GATESYN)
