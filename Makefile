@@ -12,9 +12,14 @@ CC        ?= gcc
 
 include tools/tools.mk
 
-.PHONY: all lint lint-options test elab model synth clean test-model test-unit test-top test-regs test-recovery test-train
+.PHONY: all check-tools lint lint-options test elab model synth clean test-model test-unit test-top test-regs test-recovery test-train
 
 all: lint test elab
+
+check-tools:
+	@for tool in $(TOOL_COMMANDS) $(VERILATOR) $(SLANG) sby $(PYTHON); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS)) lint-options
