@@ -191,7 +191,8 @@ that would have been word 0, and only then do the framer and PRBS clock-gate
 enables fall. Returning to training, the enables rise, the word counter
 restarts at word 0 with the PRBS at its seed, and the mux selects the framer
 at that word. A training frame is therefore never cut short, and the
-serializer sees whole frames between PCS words. ``tx_mission`` reports the
+serializer sees whole frames between PCS words. A PCS word reaches
+``ser_tx_sym`` one cycle after it is on ``pcs_tx_sym``. ``tx_mission`` reports the
 mux, not the supervisor, so it is also 1 while the captured mode is idle, after
 a reset and before the first bundle arrives (``rx_mission`` gives the
 supervisor's mission state). ``tx_mission`` is 1 exactly
@@ -379,7 +380,24 @@ stopped framing, not when the partner is still training. The wait is longer than
 handovers, so WAIT_SLOTS must be at least 4.
 
 All timers count frame slots, which are 12 receive cycles from a free-running
-counter.
+counter. A timer of N slots expires on the Nth slot tick after it was cleared,
+and a value of 0 acts as 1. READY stays 1 from local done through mission, so
+a frame in flight at the handover never tells a waiting partner to retrain.
+
+STATUS reports the state and the last restart cause with these codes:
+
+====  ==========  ==========================================
+code  state       last restart cause
+====  ==========  ==========================================
+0     idle        none
+1     training    request engine failed
+2     local done  lock not acquired
+3     wait        lock lost
+4     mission     training or local-done timer
+5     failed      software RESTART
+6     --          transmit-domain reset
+7     --          partner READY 0 in wait, or PCS link fault
+====  ==========  ==========================================
 
 Crossing between the domains
 ----------------------------
