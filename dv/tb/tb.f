@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/tests
++incdir+dv/tb
 dv/tb/blt_partner.sv
 dv/tb/blt_afe_ideal.sv
 dv/tb/blt_afe_model.sv

@@ -9,119 +9,19 @@ module tb #(
   parameter int CM2_SEARCH = 1
 );
 
-  `include "blt_frame.vh"
-  `include "blt_fields.vh"
-  `include "blt_regs.vh"
-  `include "blt_states.vh"
+  localparam int AFE_LATENCY = 1;          // front-end register stages
+  localparam bit PARTNER_CAUSALITY = 1;    // partner checks request causality after reset
+  localparam int LOCK_POLL_CYCLES = 20;
+  localparam int STATE_POLL_CYCLES = 10;
 
-  localparam realtime RX_PERIOD = 2108.0;
-  localparam int      AFE_LATENCY = 1;        // front-end register stages
+  string test_name = "hs_case";
+  logic  pcs_fault_force = 1'b0;
+  bit    fault_follows_partner = 0;
+  wire   pcs_link_fault;
 
-  // CLOCKS
-
-  logic    rx_clk = 1'b0;
-  logic    tx_clk = 1'b0;
-  int      tx_ppm = 0;
-  realtime tx_period = RX_PERIOD;
-
-  initial forever #(RX_PERIOD / 2.0) rx_clk = ~rx_clk;
-
-  initial begin
-    realtime phase;
-    void'($value$plusargs("TX_PPM=%d", tx_ppm));
-    if (tx_ppm < -200 || tx_ppm > 200) $error("TX_PPM %0d outside -200 to 200", tx_ppm);
-    tx_period = RX_PERIOD * (1.0 + tx_ppm / 1.0e6);
-    phase = $urandom_range(0, 2107) + $urandom_range(0, 999) / 1000.0;
-    #(phase);
-    forever #(tx_period / 2.0) tx_clk = ~tx_clk;
-  end
-
-  // RESETS AND STATIC INPUTS
-
-  logic rx_rst_n = 1'b1;
-  logic tx_rst_n = 1'b1;
-  logic partner_rst_n = 1'b1;
-  logic test_en = 1'b0;
-  logic afe_cdr_lock = 1'b0;
-  logic pcs_fault_force = 1'b0;
-  bit   fault_follows_partner = 0;
-
-  // DUT
-
-  wire [223:0] afe_dec;
-  wire [111:0] afe_err;
-  wire [6:0]   afe_dac_code;
-  wire         psel;
-  wire         penable;
-  wire         pwrite;
-  wire [11:0]  paddr;
-  wire [31:0]  pwdata;
-  wire [31:0]  prdata;
-  wire         pready;
-  wire         pslverr;
-  wire         irq;
-  wire         rx_mission;
-  logic [223:0] pcs_tx_sym = '0;
-  wire [223:0] ser_tx_sym;
-  wire [6:0]   drv_cm2;
-  wire [6:0]   drv_cm1;
-  wire [6:0]   drv_c0;
-  wire [6:0]   drv_cp1;
-  wire         drv_load;
-  wire         tx_mission;
-  wire [223:0] partner_sym;
-  wire [27:0]  partner_coef;
-  wire         pcs_link_fault;
+  `include "blt_bench.svh"
 
   assign pcs_link_fault = pcs_fault_force || (fault_follows_partner && u_partner.tx_mode != u_partner.PM_MISSION);
-
-  blt_top #(
-    .BG_MONITOR(BG_MONITOR),
-    .CM2_SEARCH(CM2_SEARCH)
-  ) u_dut (
-    .rx_clk        (rx_clk),
-    .rx_rst_n      (rx_rst_n),
-    .tx_clk        (tx_clk),
-    .tx_rst_n      (tx_rst_n),
-    .test_en       (test_en),
-    .afe_dec       (afe_dec),
-    .afe_err       (afe_err),
-    .afe_cdr_lock  (afe_cdr_lock),
-    .pcs_link_fault(pcs_link_fault),
-    .afe_dac_code  (afe_dac_code),
-    .psel          (psel),
-    .penable       (penable),
-    .pwrite        (pwrite),
-    .paddr         (paddr),
-    .pwdata        (pwdata),
-    .prdata        (prdata),
-    .pready        (pready),
-    .pslverr       (pslverr),
-    .irq           (irq),
-    .rx_mission    (rx_mission),
-    .pcs_tx_sym    (pcs_tx_sym),
-    .ser_tx_sym    (ser_tx_sym),
-    .drv_cm2       (drv_cm2),
-    .drv_cm1       (drv_cm1),
-    .drv_c0        (drv_c0),
-    .drv_cp1       (drv_cp1),
-    .drv_load      (drv_load),
-    .tx_mission    (tx_mission)
-  );
-
-  // LINK PARTNER AND CHANNEL
-
-  // The partner's transmitter runs on rx_clk because our CDR recovers its
-  // clock, and its receiver samples our serializer on tx_clk.
-  blt_partner u_partner (
-    .tx_clk  (rx_clk),
-    .tx_rst_n(partner_rst_n),
-    .tx_sym  (partner_sym),
-    .rx_clk  (tx_clk),
-    .rx_rst_n(partner_rst_n),
-    .rx_sym  (ser_tx_sym),
-    .coef    (partner_coef)
-  );
 
   // Reference responder for the random stress: only its functions are used.
   blt_partner u_shadow (
@@ -134,60 +34,6 @@ module tb #(
     .coef    ()
   );
 
-  `BLT_AFE u_afe (
-    .clk     (rx_clk),
-    .rst_n   (partner_rst_n),
-    .tx_sym  (partner_sym),
-    .coef    (partner_coef),
-    .dac_code(afe_dac_code),
-    .dec     (afe_dec),
-    .err     (afe_err)
-  );
-
-  // APB MASTER
-
-  blt_apb_bfm u_apb (
-    .pclk   (rx_clk),
-    .psel   (psel),
-    .penable(penable),
-    .pwrite (pwrite),
-    .paddr  (paddr),
-    .pwdata (pwdata),
-    .prdata (prdata),
-    .pready (pready),
-    .pslverr(pslverr)
-  );
-
-  // PCS SOURCE
-
-  logic [31:0] pcs_count = '0;
-
-  function automatic logic [223:0] pcs_word(logic [31:0] count);
-    logic [223:0] word;
-    for (int l = 0; l < LANES; l++) begin
-      logic [1:0] phase;
-      phase = 2'(count + 32'(l));
-      word[2*l +: 2] = {phase[1], count[l % 32]};
-    end
-    return word;
-  endfunction
-
-  always @(posedge tx_clk) begin
-    pcs_count  <= pcs_count + 32'd1;
-    pcs_tx_sym <= pcs_word(pcs_count + 32'd1);
-  end
-
-  // SERIALIZER MONITOR
-
-  blt_tx_monitor u_txmon (
-    .tx_clk    (tx_clk),
-    .tx_rst_n  (tx_rst_n),
-    .ser_tx_sym(ser_tx_sym),
-    .pcs_count (pcs_count),
-    .tx_mission(tx_mission)
-  );
-
-  int errors = 0;
   bit verbose = 0;
 
   initial begin
@@ -236,64 +82,21 @@ module tb #(
 
   // ERROR ACCOUNTING
 
-  string test_name = "hs_case";
-  longint max_cycles = 0;
-  longint cycle = 0;
-
-  always @(posedge rx_clk) cycle++;
-
-  task automatic check(input bit condition, input string what);
-    if (!condition) begin
-      errors++;
-      $error("%s", what);
-    end
-  endtask
-
   function automatic int total_errors();
-    return errors + u_apb.errors + u_txmon.errors + u_dut.u_top_checker.failures + u_partner.causality_errors;
+    return bench_errors();
   endfunction
 
-  task automatic finish_test();
-    int total;
-    total = total_errors();
+  function automatic void show_summary();
     $display("serializer: %0d frames (%0d from the PRBS seed), %0d PCS words; driver loads %0d; cycles %0d",
              u_txmon.frames, u_txmon.seed_frames, u_txmon.pcs_words, drv_loads, cycle);
-    if (total == 0) $display("TEST %s PASSED", test_name);
-    else begin
-      $error("%0d errors", total);
-      $display("TEST %s FAILED (%0d errors)", test_name, total);
-    end
-    $finish;
+  endfunction
+
+  task automatic watchdog_report();
+    $display("serializer: %0d frames (%0d from the PRBS seed), %0d PCS words; driver loads %0d",
+             u_txmon.frames, u_txmon.seed_frames, u_txmon.pcs_words, drv_loads);
   endtask
 
   // RESET SEQUENCES
-
-  task automatic rx_cycles(input int count);
-    repeat (count) @(posedge rx_clk);
-  endtask
-
-  task automatic tx_cycles(input int count);
-    repeat (count) @(posedge tx_clk);
-  endtask
-
-  // The resets start high and fall after time 0, so that every asynchronous
-  // reset sees an edge.
-  task automatic power_on();
-    #10;
-    rx_rst_n = 1'b0;
-    tx_rst_n = 1'b0;
-    partner_rst_n = 1'b0;
-    rx_cycles(6);
-    partner_rst_n = 1'b1;
-    rx_cycles(4);
-    #($urandom_range(0, 2000));
-    rx_rst_n = 1'b1;
-    #($urandom_range(0, 2000));
-    tx_rst_n = 1'b1;
-    afe_cdr_lock = 1'b1;
-    u_partner.check_causality = 1;
-    rx_cycles(4);
-  endtask
 
   // Asserts the receive reset between clock edges and releases it so that an
   // APB access has its setup phase in the first cycle out of reset.
@@ -347,54 +150,6 @@ module tb #(
     restarts = status[23:16];
   endtask
 
-  task automatic wait_dut_lock(input int timeout_cycles);
-    int  state;
-    int  cause;
-    int  restarts;
-    bit  locked;
-    longint start;
-    start = cycle;
-    forever begin
-      dut_state(state, cause, restarts, locked);
-      if (locked) break;
-      if (cycle - start > timeout_cycles) begin
-        check(0, "receive lock not reached");
-        break;
-      end
-      rx_cycles(20);
-    end
-  endtask
-
-  task automatic wait_dut_state(input int wanted, input int timeout_cycles);
-    int  state;
-    int  cause;
-    int  restarts;
-    bit  locked;
-    longint start;
-    start = cycle;
-    forever begin
-      dut_state(state, cause, restarts, locked);
-      if (state == wanted) break;
-      if (cycle - start > timeout_cycles) begin
-        check(0, $sformatf("supervisor state %0d not reached, still %0d", wanted, state));
-        break;
-      end
-      rx_cycles(10);
-    end
-  endtask
-
-  task automatic wait_partner_lock(input int timeout_cycles);
-    longint start;
-    start = cycle;
-    while (!u_partner.rx_locked) begin
-      if (cycle - start > timeout_cycles) begin
-        check(0, "partner receiver never locked");
-        break;
-      end
-      rx_cycles(12);
-    end
-  endtask
-
   // One software request through SW_REQ; returns the SW_RESULT code.
   task automatic sw_request(input int command, input int tap, input int index, output int result);
     logic [31:0] data;
@@ -441,14 +196,6 @@ module tb #(
     finish_test();
   end
 
-  initial begin
-    wait (max_cycles > 0);
-    wait (cycle >= max_cycles);
-    $error("watchdog: %0d cycles without an end", max_cycles);
-    $display("serializer: %0d frames (%0d from the PRBS seed), %0d PCS words; driver loads %0d",
-             u_txmon.frames, u_txmon.seed_frames, u_txmon.pcs_words, drv_loads);
-    $display("TEST %s FAILED (%0d errors)", test_name, total_errors() + 1);
-    $finish;
-  end
+  initial watchdog();
 
 endmodule
