@@ -219,12 +219,9 @@ module blt_regs #(
 
   assign word   = word_q;
 
-  // The reset also gates the output, so PREADY is low in reset even before
-  // the first clock edge of a simulation that starts in reset.
   assign pready = rst_n;
   assign access = psel & penable & pready;
   assign write  = access & pwrite;
-
 
   // CONFIGURATION REGISTERS
   reg                           auto_q;
