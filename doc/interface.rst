@@ -280,6 +280,36 @@ after the frame-good pulse. The status field sent to the partner is the four
 tap statuses with READY from the supervisor. Supervisor restarts do not reset
 the responder, which keeps serving the partner.
 
+Fallback to the recovery preset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When both parts hold a setting that breaks the other's frame lock, neither
+blind pass can reach its partner, because each rides on frames that the
+other side cannot lock to. The responder breaks this deadlock with its own
+recovery preset.
+
+While the supervisor is in training, the responder counts frame slots since
+the last frame-good pulse. The count is cleared by every frame-good pulse and
+held at 0 in every other supervisor state. When it reaches FALLBACK_SLOTS the
+responder loads RECOVERY_PRESET into all four coefficients, sets them valid
+and sets all four tap statuses to updated, as for a served preset. The
+statuses return to not updated in the first good frame with the preset bit
+0, and a good frame with the preset bit 1 keeps them updated. The
+last-good-request register is not changed by a fallback, so the first good
+frame afterwards is judged for edges against the last good frame before it.
+The count then stays at FALLBACK_SLOTS, and no second fallback follows, until
+a frame-good pulse or a supervisor state other than training clears it. A
+FALLBACK_SLOTS of 0 turns the fallback off. Every fallback advances
+CNT_FALLBACK. A frame-good pulse in the slot in which the count would reach
+FALLBACK_SLOTS clears it, and no fallback is made.
+
+FALLBACK_SLOTS must exceed the partner's whole blind pass (2 x BLIND_SLOTS
+slots) plus LOCK_TIMEOUT, so that a part whose own receiver alone is broken
+recovers by its blind pass before its responder falls back. The default of
+512 slots covers the default timers. Loading RECOVERY_PRESET changes the
+signal that the partner receives, so its reset value is one that opens the
+PAM2 marker and trailer on every channel of the channel model.
+
 Request engine
 --------------
 
@@ -527,9 +557,11 @@ offset  name             type  fields
                                (4096)
 0x034   FAULT_TIMER      RW    [15:0] FAULT_SLOTS (16)
 0x038   LOCK_CFG         RW    [3:0] LOCK_GOOD (3), [7:4] LOSS_BAD (4)
+0x03C   FALLBACK_CFG     RW    [15:0] FALLBACK_SLOTS (512)
 0x040   TAP_LIMIT0..3    RW    one word per tap at 0x040 + 4t: [6:0] minimum,
                                [14:8] maximum (defaults below)
 0x050   SUM_LIMIT        RW    [8:0] SUM_MAX (48)
+0x054   RECOVERY_PRESET  RW    PRESET packing (0x7C1E7402: 2, -12, 30, -4)
 0x060   PRESET0..3       RW    one word per preset at 0x060 + 4p: [6:0] c(-2),
                                [14:8] c(-1), [22:16] c(0), [30:24] c(+1)
 0x070   LOCAL_COEF       RO    responder coefficients, PRESET packing
@@ -574,6 +606,7 @@ offset  name             type  fields
 0x0E0   CNT_TIMEOUT      RC    request engine timer expiries
 0x0E4   CNT_RETRY        RC    request engine retries
 0x0E8   CNT_RESTART      RC    supervisor restarts
+0x0EC   CNT_FALLBACK     RC    responder fallbacks to RECOVERY_PRESET
 ======  ===============  ====  =================================================
 
 Reset values are in parentheses. The counters (type RC) are 16 bits,
@@ -727,3 +760,19 @@ handshake or window lost lock in an earlier attempt of the same training is
 marked in a lock-breaking mask and skipped. The mask survives restarts. It is
 cleared by a receive reset, by STOP, on entering failed, and by a start that
 finds all four presets marked.
+
+A lock loss during coordinate descent marks a partner setting in the same
+way. A setting is the best preset index with the three offsets. A move of
+step ``s`` on tap ``t`` in direction ``d`` from the offsets ``o`` requests the
+settings ``o + k*d`` on tap ``t`` for ``k`` from 1 to ``s`` in turn, and its
+revert requests them back. A lock loss while a move is in flight (its steps,
+its window or its revert) marks the farthest setting that the move has
+requested, whether or not that handshake completed, because every setting
+before it held lock. The climber keeps up to four marked settings, and a
+fifth replaces the oldest. Before a move is made its settings are compared
+with the marked ones. A move that would request a marked setting is not made.
+It takes no handshake and no window and counts as a rejected move: the
+climber tries the other direction, or goes on to the next tap, and a pass in
+which every move was rejected or not accepted counts towards convergence as
+before. The marked settings survive restarts and are cleared together with
+the preset mask.
