@@ -288,27 +288,37 @@ blind pass can reach its partner, because each rides on frames that the
 other side cannot lock to. The responder breaks this deadlock with its own
 recovery preset.
 
-While the supervisor is in training, the responder counts frame slots since
-the last frame-good pulse. The count is cleared by every frame-good pulse and
-held at 0 in every other supervisor state. When it reaches FALLBACK_SLOTS the
-responder loads RECOVERY_PRESET into all four coefficients, sets them valid
-and sets all four tap statuses to updated, as for a served preset. The
-statuses return to not updated in the first good frame with the preset bit
-0, and a good frame with the preset bit 1 keeps them updated. The
-last-good-request register is not changed by a fallback, so the first good
-frame afterwards is judged for edges against the last good frame before it.
-The count then stays at FALLBACK_SLOTS, and no second fallback follows, until
-a frame-good pulse or a supervisor state other than training clears it. A
-FALLBACK_SLOTS of 0 turns the fallback off. Every fallback advances
-CNT_FALLBACK. A frame-good pulse in the slot in which the count would reach
-FALLBACK_SLOTS clears it, and no fallback is made.
+While the supervisor is in training or failed, the responder counts frame
+slots (the 12-cycle slots of the timers) since the last frame-good pulse. The
+count runs on through restarts and is cleared by every frame-good pulse. In
+idle, local done, wait and mission it is held at 0. On the slot tick at which
+the count reaches or passes FALLBACK_SLOTS the responder loads RECOVERY_PRESET
+into all four coefficients, sets them valid, and sets all four tap statuses to
+not updated. The fallback's coefficients go out with the next bundle launch.
+Only one fallback is made until a frame-good pulse or a state other than
+training and failed clears the count. A FALLBACK_SLOTS of 0 turns the fallback
+off. Every fallback advances CNT_FALLBACK. A frame-good pulse in the slot in
+which the count would reach FALLBACK_SLOTS clears it, and no fallback is made.
 
-FALLBACK_SLOTS must exceed the partner's whole blind pass (2 x BLIND_SLOTS
-slots) plus LOCK_TIMEOUT, so that a part whose own receiver alone is broken
-recovers by its blind pass before its responder falls back. The default of
-512 slots covers the default timers. Loading RECOVERY_PRESET changes the
-signal that the partner receives, so its reset value is one that opens the
-PAM2 marker and trailer on every channel of the channel model.
+The fallback does not report updated. A status of updated would answer a
+request of the partner's that was never served, and the partner would take
+the recovery preset for the setting it asked for. The last-good-request
+register is not changed by a fallback, so a request that the partner still
+sends is served on its edge, against the last good frame before the silence,
+once frames flow. A fallback is allowed while the coefficients are not valid,
+and tap steps are then served from the recovery preset. RECOVERY_PRESET is
+loaded as programmed, without a limit check, so software must program it
+inside the limits, as for the presets.
+
+FALLBACK_SLOTS must exceed the blind passes over all four presets, about
+five times LOCK_TIMEOUT plus 2 x BLIND_SLOTS each time, so that a part whose
+own receiver alone is broken recovers by its own blind passes first. The
+default of 1,536 slots covers the default timers. With the default timers
+the fallback comes before MAX_RESTARTS runs out. With shorter timers the
+supervisor can reach failed first; the count then runs on in failed, and
+after the fallback a START trains normally. Loading RECOVERY_PRESET changes
+the signal that the partner receives, so its reset value is one that opens
+the PAM2 marker and trailer on every channel of the channel model.
 
 Request engine
 --------------
@@ -557,7 +567,7 @@ offset  name             type  fields
                                (4096)
 0x034   FAULT_TIMER      RW    [15:0] FAULT_SLOTS (16)
 0x038   LOCK_CFG         RW    [3:0] LOCK_GOOD (3), [7:4] LOSS_BAD (4)
-0x03C   FALLBACK_CFG     RW    [15:0] FALLBACK_SLOTS (512)
+0x03C   FALLBACK_CFG     RW    [15:0] FALLBACK_SLOTS (1536)
 0x040   TAP_LIMIT0..3    RW    one word per tap at 0x040 + 4t: [6:0] minimum,
                                [14:8] maximum (defaults below)
 0x050   SUM_LIMIT        RW    [8:0] SUM_MAX (48)
@@ -767,12 +777,14 @@ step ``s`` on tap ``t`` in direction ``d`` from the offsets ``o`` requests the
 settings ``o + k*d`` on tap ``t`` for ``k`` from 1 to ``s`` in turn, and its
 revert requests them back. A lock loss while a move is in flight (its steps,
 its window or its revert) marks the farthest setting that the move has
-requested, whether or not that handshake completed, because every setting
-before it held lock. The climber keeps up to four marked settings, and a
+requested and the partner has not refused, whether or not that handshake
+completed, because every setting before it held lock. A step answered
+minimum or maximum was not applied, ends the move's steps and is not marked.
+A loss between moves marks nothing. The climber keeps up to four marked settings, and a
 fifth replaces the oldest. Before a move is made its settings are compared
 with the marked ones. A move that would request a marked setting is not made.
 It takes no handshake and no window and counts as a rejected move: the
 climber tries the other direction, or goes on to the next tap, and a pass in
 which every move was rejected or not accepted counts towards convergence as
-before. The marked settings survive restarts and are cleared together with
-the preset mask.
+before. The marked settings survive restarts and are cleared whenever the
+preset mask is cleared.
