@@ -205,12 +205,12 @@ M20   req_engine  blt_req_engine.v:309       data     hs_case                  k
 M21   responder   blt_responder.v:122        data     hs_case                  killed
 M22   responder   blt_responder.v:142        data     offset_sweep             killed
 M23   registers   blt_rx_glue.v:187          control  bg_abort                 waived
-M24   registers   blt_regs.v:462             data     reg_access/12            killed
+M24   registers   blt_regs_status.v:120      data     reg_access/12            killed
 M25   supervisor  blt_supervisor.v:291       control  silent_partner           killed
 M26   supervisor  blt_supervisor.v:338       control  restart_causes           killed
 M27   registers   blt_rx_glue.v:179          control  retrain                  equivalent
-M28   registers   blt_regs.v:692             data     crc_handshake            killed
-M29   registers   blt_regs.v:461             data     reg_access/12            killed
+M28   registers   blt_regs_config.v:444      data     crc_handshake            killed
+M29   registers   blt_regs_status.v:119      data     reg_access/12            killed
 M30   supervisor  blt_supervisor.v:333       data     handover                 killed
 ====  ==========  =========================  =======  =======================  ==========
 

@@ -107,797 +107,161 @@ module blt_regs #(
     input  wire [ 15:0] hcl_handshakes
 );
 
-  // Not every shared constant is used here.
-  /* verilator lint_off UNUSEDPARAM */
-  `include "blt_fields.vh"
-  `include "blt_frame.vh"
-  `include "blt_states.vh"
-  `include "blt_regs.vh"
-  /* verilator lint_on UNUSEDPARAM */
+  // INTERNAL
+  wire         write_ok;
+  wire [  9:0] word;
+  wire [  7:0] irq_status;
+  wire [  7:0] irq_enable;
+  wire [  5:0] sw_request;
+  wire         sw_busy;
+  wire [  2:0] sw_result;
+  wire         sw_go_ok;
+  wire         eye_start_ok;
+  wire [111:0] cnt_value;
+  wire [ 31:0] rx_fields;
+  wire [  6:0] bg_threshold;
+  wire [ 15:0] bg_interval;
+  wire [ 31:0] bg_height;
 
-  localparam integer COUNTERS = 7;
-  localparam integer CNT_W = 16;
-  localparam integer WORD_ADDR_W = APB_ADDR_W - 2;
-  localparam integer MAP_WORDS = 64;  // offsets 0x000 to 0x0FC
+  // ACCESS AND CONFIGURATION
+  blt_regs_config #(
+      .BG_MONITOR(BG_MONITOR),
+      .CM2_SEARCH(CM2_SEARCH)
+  ) u_config (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .write_ok         (write_ok),
+      .word             (word),
+      .ctrl_start       (ctrl_start),
+      .ctrl_restart     (ctrl_restart),
+      .ctrl_stop        (ctrl_stop),
+      .cfg_auto         (cfg_auto),
+      .cfg_climb_en     (cfg_climb_en),
+      .cfg_fault_en     (cfg_fault_en),
+      .cfg_bg_en        (cfg_bg_en),
+      .cfg_max_restarts (cfg_max_restarts),
+      .cfg_train_timeout(cfg_train_timeout),
+      .cfg_lock_timeout (cfg_lock_timeout),
+      .cfg_req_timeout  (cfg_req_timeout),
+      .cfg_req_retries  (cfg_req_retries),
+      .cfg_hold_min     (cfg_hold_min),
+      .cfg_blind_slots  (cfg_blind_slots),
+      .cfg_wait_slots   (cfg_wait_slots),
+      .cfg_done_timeout (cfg_done_timeout),
+      .cfg_fault_slots  (cfg_fault_slots),
+      .cfg_lock_good    (cfg_lock_good),
+      .cfg_loss_bad     (cfg_loss_bad),
+      .cfg_tap_min      (cfg_tap_min),
+      .cfg_tap_max      (cfg_tap_max),
+      .cfg_sum_max      (cfg_sum_max),
+      .cfg_presets      (cfg_presets),
+      .cfg_exp_n        (cfg_exp_n),
+      .cfg_dwell_scale  (cfg_dwell_scale),
+      .cfg_settle       (cfg_settle),
+      .cfg_lane_mask    (cfg_lane_mask),
+      .cfg_win_budget   (cfg_win_budget),
+      .cfg_hs_budget    (cfg_hs_budget),
+      .irq_status       (irq_status),
+      .irq_enable       (irq_enable),
+      .sw_request       (sw_request),
+      .sw_busy          (sw_busy),
+      .sw_result        (sw_result),
+      .sw_go_ok         (sw_go_ok),
+      .eye_start_ok     (eye_start_ok),
+      .cnt_value        (cnt_value),
+      .rx_fields        (rx_fields),
+      .bg_threshold     (bg_threshold),
+      .bg_interval      (bg_interval),
+      .bg_height        (bg_height),
+      .sup_state        (sup_state),
+      .sup_last_cause   (sup_last_cause),
+      .sup_restart_count(sup_restart_count),
+      .sup_partner_ready(sup_partner_ready),
+      .sup_local_ready  (sup_local_ready),
+      .dfr_locked       (dfr_locked),
+      .tx_ready         (tx_ready),
+      .tx_mission       (tx_mission),
+      .rsp_coef         (rsp_coef),
+      .rsp_coef_valid   (rsp_coef_valid),
+      .rsp_tap_status   (rsp_tap_status),
+      .req_tx_req_field (req_tx_req_field),
+      .req_busy         (req_busy),
+      .eye_busy         (eye_busy),
+      .eye_heights      (eye_heights),
+      .eye_min_height   (eye_min_height),
+      .eye_worst_eye    (eye_worst_eye),
+      .eye_closed_fig   (eye_closed_fig),
+      .eye_edges        (eye_edges),
+      .hcl_busy         (hcl_busy),
+      .hcl_best_preset  (hcl_best_preset),
+      .hcl_reason       (hcl_reason),
+      .hcl_final_min    (hcl_final_min),
+      .hcl_lock_mask    (hcl_lock_mask),
+      .hcl_offsets      (hcl_offsets),
+      .hcl_windows      (hcl_windows),
+      .hcl_handshakes   (hcl_handshakes)
+  );
 
-  // WORD ADDRESSES
-  localparam [WORD_ADDR_W-1:0] A_ID = REG_ID[11:2];
-  localparam [WORD_ADDR_W-1:0] A_BUILD = REG_BUILD[11:2];
-  localparam [WORD_ADDR_W-1:0] A_CTRL = REG_CTRL[11:2];
-  localparam [WORD_ADDR_W-1:0] A_STATUS = REG_STATUS[11:2];
-  localparam [WORD_ADDR_W-1:0] A_IRQ_STATUS = REG_IRQ_STATUS[11:2];
-  localparam [WORD_ADDR_W-1:0] A_IRQ_ENABLE = REG_IRQ_ENABLE[11:2];
-  localparam [WORD_ADDR_W-1:0] A_RESTART_CFG = REG_RESTART_CFG[11:2];
-  localparam [WORD_ADDR_W-1:0] A_TRAIN_TIMER = REG_TRAIN_TIMER[11:2];
-  localparam [WORD_ADDR_W-1:0] A_LOCK_TIMER = REG_LOCK_TIMER[11:2];
-  localparam [WORD_ADDR_W-1:0] A_REQ_TIMER = REG_REQ_TIMER[11:2];
-  localparam [WORD_ADDR_W-1:0] A_HOLD_CFG = REG_HOLD_CFG[11:2];
-  localparam [WORD_ADDR_W-1:0] A_DONE_TIMER = REG_DONE_TIMER[11:2];
-  localparam [WORD_ADDR_W-1:0] A_FAULT_TIMER = REG_FAULT_TIMER[11:2];
-  localparam [WORD_ADDR_W-1:0] A_LOCK_CFG = REG_LOCK_CFG[11:2];
-  localparam [WORD_ADDR_W-1:0] A_TAP_LIMIT0 = REG_TAP_LIMIT0[11:2];
-  localparam [WORD_ADDR_W-1:0] A_TAP_LIMIT1 = REG_TAP_LIMIT0[11:2] + 1;
-  localparam [WORD_ADDR_W-1:0] A_TAP_LIMIT2 = REG_TAP_LIMIT0[11:2] + 2;
-  localparam [WORD_ADDR_W-1:0] A_TAP_LIMIT3 = REG_TAP_LIMIT0[11:2] + 3;
-  localparam [WORD_ADDR_W-1:0] A_SUM_LIMIT = REG_SUM_LIMIT[11:2];
-  localparam [WORD_ADDR_W-1:0] A_PRESET0 = REG_PRESET0[11:2];
-  localparam [WORD_ADDR_W-1:0] A_PRESET1 = REG_PRESET0[11:2] + 1;
-  localparam [WORD_ADDR_W-1:0] A_PRESET2 = REG_PRESET0[11:2] + 2;
-  localparam [WORD_ADDR_W-1:0] A_PRESET3 = REG_PRESET0[11:2] + 3;
-  localparam [WORD_ADDR_W-1:0] A_LOCAL_COEF = REG_LOCAL_COEF[11:2];
-  localparam [WORD_ADDR_W-1:0] A_LOCAL_STS = REG_LOCAL_STS[11:2];
-  localparam [WORD_ADDR_W-1:0] A_RX_FIELDS = REG_RX_FIELDS[11:2];
-  localparam [WORD_ADDR_W-1:0] A_TX_FIELDS = REG_TX_FIELDS[11:2];
-  localparam [WORD_ADDR_W-1:0] A_SW_REQ = REG_SW_REQ[11:2];
-  localparam [WORD_ADDR_W-1:0] A_SW_RESULT = REG_SW_RESULT[11:2];
-  localparam [WORD_ADDR_W-1:0] A_EYE_CFG = REG_EYE_CFG[11:2];
-  localparam [WORD_ADDR_W-1:0] A_EYE_MASK = REG_EYE_MASK[11:2];
-  localparam [WORD_ADDR_W-1:0] A_EYE_CMD = REG_EYE_CMD[11:2];
-  localparam [WORD_ADDR_W-1:0] A_EYE_HEIGHT = REG_EYE_HEIGHT[11:2];
-  localparam [WORD_ADDR_W-1:0] A_EYE_CLOSED = REG_EYE_CLOSED[11:2];
-  localparam [WORD_ADDR_W-1:0] A_EYE_EDGE0 = REG_EYE_EDGE0[11:2];
-  localparam [WORD_ADDR_W-1:0] A_EYE_EDGE1 = REG_EYE_EDGE0[11:2] + 1;
-  localparam [WORD_ADDR_W-1:0] A_EYE_EDGE2 = REG_EYE_EDGE0[11:2] + 2;
-  localparam [WORD_ADDR_W-1:0] A_HCL_CFG = REG_HCL_CFG[11:2];
-  localparam [WORD_ADDR_W-1:0] A_HCL_RESULT = REG_HCL_RESULT[11:2];
-  localparam [WORD_ADDR_W-1:0] A_HCL_OFFSET = REG_HCL_OFFSET[11:2];
-  localparam [WORD_ADDR_W-1:0] A_HCL_COUNT = REG_HCL_COUNT[11:2];
-  localparam [WORD_ADDR_W-1:0] A_BG_CFG = REG_BG_CFG[11:2];
-  localparam [WORD_ADDR_W-1:0] A_BG_HEIGHT = REG_BG_HEIGHT[11:2];
-  localparam [WORD_ADDR_W-1:0] A_CNT_HSHAKE = REG_CNT_HSHAKE[11:2];
-  localparam [WORD_ADDR_W-1:0] A_CNT_WINDOW = REG_CNT_WINDOW[11:2];
-  localparam [WORD_ADDR_W-1:0] A_CNT_CRC = REG_CNT_CRC[11:2];
-  localparam [WORD_ADDR_W-1:0] A_CNT_LOSS = REG_CNT_LOSS[11:2];
-  localparam [WORD_ADDR_W-1:0] A_CNT_TIMEOUT = REG_CNT_TIMEOUT[11:2];
-  localparam [WORD_ADDR_W-1:0] A_CNT_RETRY = REG_CNT_RETRY[11:2];
-  localparam [WORD_ADDR_W-1:0] A_CNT_RESTART = REG_CNT_RESTART[11:2];
+  // STATUS AND EVENTS
+  blt_regs_status #(
+      .BG_MONITOR(BG_MONITOR)
+  ) u_status (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .write_ok           (write_ok),
+      .word               (word),
+      .pwdata             (pwdata),
+      .irq                (irq),
+      .irq_status         (irq_status),
+      .irq_enable         (irq_enable),
+      .sw_request         (sw_request),
+      .sw_busy            (sw_busy),
+      .sw_result          (sw_result),
+      .sw_go_ok           (sw_go_ok),
+      .eye_start_ok       (eye_start_ok),
+      .cnt_value          (cnt_value),
+      .rx_fields          (rx_fields),
+      .bg_threshold       (bg_threshold),
+      .bg_interval        (bg_interval),
+      .bg_height          (bg_height),
+      .sw_cmd_valid       (sw_cmd_valid),
+      .sw_cmd_type        (sw_cmd_type),
+      .sw_cmd_tap         (sw_cmd_tap),
+      .sw_cmd_preset      (sw_cmd_preset),
+      .sw_cmd_ready       (sw_cmd_ready),
+      .sw_res_valid       (sw_res_valid),
+      .sw_res_code        (sw_res_code),
+      .eye_start          (eye_start),
+      .sup_state          (sup_state),
+      .sup_train_start    (sup_train_start),
+      .sup_go_idle        (sup_go_idle),
+      .sup_mission_entered(sup_mission_entered),
+      .sup_failed_entered (sup_failed_entered),
+      .sup_restart_pulse  (sup_restart_pulse),
+      .dfr_frame_good     (dfr_frame_good),
+      .dfr_rx_req_field   (dfr_rx_req_field),
+      .dfr_rx_sts_field   (dfr_rx_sts_field),
+      .dfr_crc_error      (dfr_crc_error),
+      .dfr_lock_loss      (dfr_lock_loss),
+      .req_timeout_pulse  (req_timeout_pulse),
+      .req_retry_pulse    (req_retry_pulse),
+      .req_handshake_pulse(req_handshake_pulse),
+      .eye_busy           (eye_busy),
+      .eye_win_done       (eye_win_done),
+      .eye_bg_win_done    (eye_bg_win_done),
+      .eye_heights        (eye_heights),
+      .eye_min_height     (eye_min_height),
+      .hcl_done           (hcl_done)
+  );
 
-  // RESET VALUES
-  localparam [3:0] BUILD_WORDS = FRAME_WORDS[3:0];
-  localparam [3:0] BUILD_COEF_W = COEF_W[3:0];
-  localparam [7:0] BUILD_LANES = LANES[7:0];
-  localparam [0:0] BUILD_CM2 = (CM2_SEARCH != 0);
-  localparam [0:0] BUILD_BG = (BG_MONITOR != 0);
-  localparam [31:0] BUILD_VALUE = {
-    8'd0, BUILD_WORDS, BUILD_COEF_W, BUILD_LANES, 6'd0, BUILD_CM2, BUILD_BG
-  };
-  localparam [COEF_BUS_W-1:0] TAP_MIN_INIT = {
-    CP1_MIN_INIT, C0_MIN_INIT, CM1_MIN_INIT, CM2_MIN_INIT
-  };
-  localparam [COEF_BUS_W-1:0] TAP_MAX_INIT = {
-    CP1_MAX_INIT, C0_MAX_INIT, CM1_MAX_INIT, CM2_MAX_INIT
-  };
-  localparam [PRESETS*COEF_BUS_W-1:0] PRESETS_INIT = {
-    PRESET3_INIT, PRESET2_INIT, PRESET1_INIT, PRESET0_INIT
-  };
-
-  // APB ACCESS
-  // PREADY is the synchronized reset itself, so it is low from the moment the
-  // reset asserts and high from the first cycle the logic runs.
-  wire                   access;
-  wire                   write;
-  wire [WORD_ADDR_W-1:0] word;
-
-  // ADDRESS REGISTER
-  // The word address and its one-hot decode are taken at every edge of a
-  // transfer that does not complete there, the setup edge included. The read
-  // mux, errors and write enables then start from flops in the access phase,
-  // so no path runs from PADDR to PRDATA, PSLVERR or a register. These flops
-  // have no reset so that they keep sampling a transfer held across a reset,
-  // which then completes in the first cycle out of reset. Every access is
-  // preceded by such a sample, so no access reads their initial value.
-  reg  [WORD_ADDR_W-1:0] word_q;
-  reg  [  MAP_WORDS-1:0] word_hot_q;  // one select per word of the map
-
-  always @(posedge clk) begin
-    if (psel && !(penable && pready)) begin
-      word_q <= paddr[APB_ADDR_W-1:2];
-      word_hot_q <= (paddr[APB_ADDR_W-1:8] == 4'd0) ? ({{(MAP_WORDS - 1) {1'b0}}, 1'b1} << paddr[7:2]) :
-          {MAP_WORDS{1'b0}};
-    end
-  end
-
-  assign word   = word_q;
-
-  assign pready = rst_n;
-  assign access = psel & penable & pready;
-  assign write  = access & pwrite;
-
-  // CONFIGURATION REGISTERS
-  reg                           auto_q;
-  reg                           climb_en_q;
-  reg                           fault_en_q;
-  reg                           bg_en_q;
-  reg                           ctrl_start_q;
-  reg                           ctrl_restart_q;
-  reg                           ctrl_stop_q;
-  reg  [                   7:0] irq_enable_q;
-  reg  [                   3:0] max_restarts_q;
-  reg  [                  15:0] train_timeout_q;
-  reg  [                  15:0] lock_timeout_q;
-  reg  [                  15:0] req_timeout_q;
-  reg  [                   3:0] req_retries_q;
-  reg  [                   7:0] hold_min_q;
-  reg  [                   7:0] blind_slots_q;
-  reg  [                   7:0] wait_slots_q;
-  reg  [                  15:0] done_timeout_q;
-  reg  [                  15:0] fault_slots_q;
-  reg  [                   3:0] lock_good_q;
-  reg  [                   3:0] loss_bad_q;
-  reg  [        COEF_BUS_W-1:0] tap_min_q;
-  reg  [        COEF_BUS_W-1:0] tap_max_q;
-  reg  [             SUM_W-1:0] sum_max_q;
-  reg  [PRESETS*COEF_BUS_W-1:0] presets_q;
-  reg  [                   4:0] exp_n_q;
-  reg  [                   1:0] dwell_scale_q;
-  reg  [                   7:0] settle_q;
-  reg  [        EYE_GROUPS-1:0] lane_mask_q;
-  reg  [                   7:0] win_budget_q;
-  reg  [                   9:0] hs_budget_q;
-
-  wire                          write_ok;
-  wire                          wr_ctrl;
-
-  assign wr_ctrl = write_ok & (word == A_CTRL);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      auto_q          <= 1'b0;
-      climb_en_q      <= 1'b1;
-      fault_en_q      <= 1'b0;
-      bg_en_q         <= 1'b0;
-      ctrl_start_q    <= 1'b0;
-      ctrl_restart_q  <= 1'b0;
-      ctrl_stop_q     <= 1'b0;
-      irq_enable_q    <= 8'd0;
-      max_restarts_q  <= 4'd8;
-      train_timeout_q <= 16'd64;
-      lock_timeout_q  <= 16'd256;
-      req_timeout_q   <= 16'd32;
-      req_retries_q   <= 4'd3;
-      hold_min_q      <= 8'd8;
-      blind_slots_q   <= 8'd8;
-      wait_slots_q    <= 8'd16;
-      done_timeout_q  <= 16'd4096;
-      fault_slots_q   <= 16'd16;
-      lock_good_q     <= 4'd3;
-      loss_bad_q      <= 4'd4;
-      tap_min_q       <= TAP_MIN_INIT;
-      tap_max_q       <= TAP_MAX_INIT;
-      sum_max_q       <= SUM_MAX_INIT;
-      presets_q       <= PRESETS_INIT;
-      exp_n_q         <= 5'd10;
-      dwell_scale_q   <= 2'd0;
-      settle_q        <= 8'd16;
-      lane_mask_q     <= {EYE_GROUPS{1'b1}};
-      win_budget_q    <= 8'd80;
-      hs_budget_q     <= 10'd250;
-    end else begin
-      ctrl_stop_q    <= wr_ctrl & pwdata[CTRL_STOP];
-      ctrl_restart_q <= wr_ctrl & pwdata[CTRL_RESTART] & ~pwdata[CTRL_STOP];
-      ctrl_start_q   <= wr_ctrl & pwdata[CTRL_START] & ~pwdata[CTRL_RESTART] & ~pwdata[CTRL_STOP];
-
-      if (wr_ctrl) begin
-        auto_q     <= pwdata[CTRL_AUTO];
-        climb_en_q <= pwdata[CTRL_CLIMB_EN];
-        fault_en_q <= pwdata[CTRL_FAULT_EN];
-        bg_en_q    <= pwdata[CTRL_BG_EN] & (BG_MONITOR != 0);
-      end
-
-      if (write_ok) begin
-        case (word)
-          A_IRQ_ENABLE:  irq_enable_q <= pwdata[IRQ_W-1:0];
-          A_RESTART_CFG: max_restarts_q <= pwdata[3:0];
-          A_TRAIN_TIMER: train_timeout_q <= pwdata[15:0];
-          A_LOCK_TIMER:  lock_timeout_q <= pwdata[15:0];
-          A_REQ_TIMER: begin
-            req_timeout_q <= pwdata[15:0];
-            req_retries_q <= pwdata[19:16];
-          end
-          A_HOLD_CFG: begin
-            hold_min_q    <= pwdata[7:0];
-            blind_slots_q <= pwdata[15:8];
-            wait_slots_q  <= pwdata[23:16];
-          end
-          A_DONE_TIMER:  done_timeout_q <= pwdata[15:0];
-          A_FAULT_TIMER: fault_slots_q <= pwdata[15:0];
-          A_LOCK_CFG: begin
-            lock_good_q <= pwdata[3:0];
-            loss_bad_q  <= pwdata[7:4];
-          end
-          A_TAP_LIMIT0: begin
-            tap_min_q[TAP_CM2*COEF_W+:COEF_W] <= pwdata[6:0];
-            tap_max_q[TAP_CM2*COEF_W+:COEF_W] <= pwdata[14:8];
-          end
-          A_TAP_LIMIT1: begin
-            tap_min_q[TAP_CM1*COEF_W+:COEF_W] <= pwdata[6:0];
-            tap_max_q[TAP_CM1*COEF_W+:COEF_W] <= pwdata[14:8];
-          end
-          A_TAP_LIMIT2: begin
-            tap_min_q[TAP_C0*COEF_W+:COEF_W] <= pwdata[6:0];
-            tap_max_q[TAP_C0*COEF_W+:COEF_W] <= pwdata[14:8];
-          end
-          A_TAP_LIMIT3: begin
-            tap_min_q[TAP_CP1*COEF_W+:COEF_W] <= pwdata[6:0];
-            tap_max_q[TAP_CP1*COEF_W+:COEF_W] <= pwdata[14:8];
-          end
-          A_SUM_LIMIT:   sum_max_q <= pwdata[SUM_W-1:0];
-          A_PRESET0:     presets_q[0*COEF_BUS_W+:COEF_BUS_W] <= unpack_coef(pwdata);
-          A_PRESET1:     presets_q[1*COEF_BUS_W+:COEF_BUS_W] <= unpack_coef(pwdata);
-          A_PRESET2:     presets_q[2*COEF_BUS_W+:COEF_BUS_W] <= unpack_coef(pwdata);
-          A_PRESET3:     presets_q[3*COEF_BUS_W+:COEF_BUS_W] <= unpack_coef(pwdata);
-          A_EYE_CFG: begin
-            exp_n_q       <= pwdata[4:0];
-            dwell_scale_q <= pwdata[9:8];
-            settle_q      <= pwdata[23:16];
-          end
-          A_EYE_MASK:    lane_mask_q <= pwdata[EYE_GROUPS-1:0];
-          A_HCL_CFG: begin
-            win_budget_q <= pwdata[7:0];
-            hs_budget_q  <= pwdata[17:8];
-          end
-          default: begin
-          end
-        endcase
-      end
-    end
-  end
-
-  // COEFFICIENT PACKING
-  // Registers hold a coefficient per byte and the units take 7-bit fields.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [COEF_BUS_W-1:0] unpack_coef;
-    input [31:0] data;
-    begin
-      unpack_coef = {data[30:24], data[22:16], data[14:8], data[6:0]};
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function [31:0] pack_coef;
-    input [COEF_BUS_W-1:0] coef;
-    begin
-      pack_coef = {
-        1'b0,
-        coef[TAP_CP1*COEF_W+:COEF_W],
-        1'b0,
-        coef[TAP_C0*COEF_W+:COEF_W],
-        1'b0,
-        coef[TAP_CM1*COEF_W+:COEF_W],
-        1'b0,
-        coef[TAP_CM2*COEF_W+:COEF_W]
-      };
-    end
-  endfunction
-
-  function [31:0] pack_limit;
-    input [COEF_W-1:0] minimum;
-    input [COEF_W-1:0] maximum;
-    begin
-      pack_limit = {17'd0, maximum, 1'b0, minimum};
-    end
-  endfunction
-
-  function [7:0] sign_extend;
-    input [EYE_CODE_W-1:0] code;
-    begin
-      sign_extend = {code[EYE_CODE_W-1], code};
-    end
-  endfunction
-
-  // BACKGROUND MONITOR REGISTERS
-  wire [ 6:0] bg_threshold;
-  wire [15:0] bg_interval;
-  wire [31:0] bg_height;
-  wire        low_eye;
-
-  generate
-    if (BG_MONITOR != 0) begin : g_bg_regs
-      reg [ 6:0] bg_threshold_q;
-      reg [15:0] bg_interval_q;
-      reg [31:0] bg_height_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          bg_threshold_q <= 7'd8;
-          bg_interval_q  <= 16'd1024;
-          bg_height_q    <= 32'd0;
-        end else begin
-          if (write_ok && (word == A_BG_CFG)) begin
-            bg_threshold_q <= pwdata[6:0];
-            bg_interval_q  <= pwdata[31:16];
-          end
-          if (eye_bg_win_done) begin
-            bg_height_q <= {eye_min_height, eye_heights};
-          end
-        end
-      end
-
-      assign bg_threshold = bg_threshold_q;
-      assign bg_interval  = bg_interval_q;
-      assign bg_height    = bg_height_q;
-      assign low_eye      = eye_bg_win_done & (eye_min_height < {1'b0, bg_threshold_q});
-    end else begin : g_no_bg_regs
-      // The background window result has no reader in this build.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire bg_done_unused;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign bg_done_unused = eye_bg_win_done;
-      assign bg_threshold   = 7'd0;
-      assign bg_interval    = 16'd0;
-      assign bg_height      = 32'd0;
-      assign low_eye        = 1'b0;
-    end
-  endgenerate
-
-  // SOFTWARE REQUEST
-  // The command is copied at GO, so a later write of the fields never
-  // changes a request the engine has not yet taken.
-  reg  [1:0] sw_tap_q;
-  reg  [1:0] sw_command_q;
-  reg  [1:0] sw_index_q;
-  reg  [1:0] issued_tap_q;
-  reg  [1:0] issued_command_q;
-  reg  [1:0] issued_index_q;
-  reg        sw_busy_q;
-  reg        sw_pending_q;
-  reg  [2:0] sw_result_q;
-  reg        sw_done;
-  wire       sw_go;
-  wire       sw_go_ok;
-  wire       sw_accept;
-  wire       sw_abort;
-  wire       wr_sw_req;
-
-  assign wr_sw_req = write_ok & (word == A_SW_REQ);
-  assign sw_go     = pwdata[31];
-  assign sw_go_ok  = (sup_state == SUP_IDLE) & ~sw_busy_q & (pwdata[3:2] != 2'd0);
-  assign sw_accept = wr_sw_req & sw_go;
-  assign sw_abort  = sw_busy_q & (sup_train_start | sup_go_idle);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sw_tap_q         <= 2'd0;
-      sw_command_q     <= 2'd0;
-      sw_index_q       <= 2'd0;
-      issued_tap_q     <= 2'd0;
-      issued_command_q <= 2'd0;
-      issued_index_q   <= 2'd0;
-      sw_busy_q        <= 1'b0;
-      sw_pending_q     <= 1'b0;
-      sw_result_q      <= RES_NONE;
-      sw_done          <= 1'b0;
-    end else begin
-      if (wr_sw_req) begin
-        sw_tap_q     <= pwdata[1:0];
-        sw_command_q <= pwdata[3:2];
-        sw_index_q   <= pwdata[5:4];
-      end
-
-      sw_done <= 1'b0;
-      if (sw_accept) begin
-        issued_tap_q     <= pwdata[1:0];
-        issued_command_q <= pwdata[3:2];
-        issued_index_q   <= pwdata[5:4];
-        sw_busy_q        <= 1'b1;
-        sw_pending_q     <= 1'b1;
-        sw_result_q      <= RES_NONE;
-      end else if (sw_abort) begin
-        sw_busy_q    <= 1'b0;
-        sw_pending_q <= 1'b0;
-        sw_result_q  <= RES_FAILED;
-        sw_done      <= 1'b1;
-      end else if (sw_pending_q) begin
-        if (sw_cmd_ready) begin
-          sw_pending_q <= 1'b0;
-        end
-      end else if (sw_busy_q && sw_res_valid) begin
-        sw_busy_q   <= 1'b0;
-        sw_result_q <= sw_res_code;
-        sw_done     <= 1'b1;
-      end
-    end
-  end
-
-  assign sw_cmd_valid  = sw_pending_q;
-  assign sw_cmd_type   = issued_command_q;
-  assign sw_cmd_tap    = issued_tap_q;
-  assign sw_cmd_preset = issued_index_q;
-
-  // EYE COMMAND
-  // The monitor raises busy after it takes the start, so a start issued in
-  // the last two cycles also counts as busy.
-  reg  eye_start_q;
-  reg  eye_start_d1_q;
-  wire eye_start_ok;
-
-  assign eye_start_ok = (sup_state == SUP_IDLE) & ~eye_busy & ~eye_start_q & ~eye_start_d1_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eye_start_q    <= 1'b0;
-      eye_start_d1_q <= 1'b0;
-    end else begin
-      eye_start_q    <= write_ok & (word == A_EYE_CMD) & pwdata[0];
-      eye_start_d1_q <= eye_start_q;
-    end
-  end
-
-  assign eye_start = eye_start_q;
-
-  // INTERRUPTS
-  reg  [IRQ_W-1:0] irq_status_q;
-  reg              irq_q;
-  wire [IRQ_W-1:0] irq_set;
-  wire [IRQ_W-1:0] irq_clear;
-
-  assign irq_set[IRQ_MISSION] = sup_mission_entered;
-  assign irq_set[IRQ_FAILED] = sup_failed_entered;
-  assign irq_set[IRQ_RESTART] = sup_restart_pulse;
-  assign irq_set[IRQ_LOCK_LOSS] = dfr_lock_loss;
-  assign irq_set[IRQ_SW_DONE] = sw_done;
-  assign irq_set[IRQ_EYE_DONE] = eye_win_done;
-  assign irq_set[IRQ_LOW_EYE] = low_eye;
-  assign irq_set[IRQ_CLIMB_DONE] = hcl_done;
-  assign irq_clear = (write_ok && (word == A_IRQ_STATUS)) ? pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= {IRQ_W{1'b0}};
-      irq_q        <= 1'b0;
-    end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-      irq_q        <= |(irq_status_q & irq_enable_q);
-    end
-  end
-
-  // EVENT COUNTERS
-  // A clear and an increment in one cycle leave 1.
-  wire [COUNTERS-1:0] cnt_inc;
-  wire [COUNTERS*CNT_W-1:0] cnt_value;
-
-  assign cnt_inc = {
-    sup_restart_pulse,
-    req_retry_pulse,
-    req_timeout_pulse,
-    dfr_lock_loss,
-    dfr_crc_error,
-    eye_win_done,
-    req_handshake_pulse
-  };
-
-  genvar counter;
-  generate
-    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
-      reg  [CNT_W-1:0] count_q;
-      wire             clear;
-
-      assign clear = write_ok & (word == A_CNT_HSHAKE + counter);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q <= {CNT_W{1'b0}};
-        end else if (clear) begin
-          count_q <= {{(CNT_W - 1) {1'b0}}, cnt_inc[counter]};
-        end else if (cnt_inc[counter] && !(&count_q)) begin
-          count_q <= count_q + 1'b1;
-        end
-      end
-
-      assign cnt_value[counter*CNT_W+:CNT_W] = count_q;
-    end
-  endgenerate
-
-  // RECEIVED FIELDS
-  reg [31:0] rx_fields_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_fields_q <= 32'd0;
-    end else if (dfr_frame_good) begin
-      rx_fields_q <= {dfr_rx_sts_field, dfr_rx_req_field};
-    end
-  end
-
-  // READ MUX
-  // Every mapped word is listed with its read value and whether a write is
-  // refused. Registers of a left-out feature stay mapped, read 0 and take
-  // writes without an error.
-  reg  [31:0] read_data;
-  wire        mapped;
-  wire        read_only;
-  wire [15:0] status_low;
-  wire [23:0] hcl_offsets_built;
-
-  assign status_low = {
-    rsp_coef_valid,
-    hcl_busy,
-    eye_busy,
-    req_busy,
-    tx_mission,
-    tx_ready,
-    sup_partner_ready,
-    dfr_locked,
-    1'b0,
-    sup_last_cause,
-    1'b0,
-    sup_state
-  };
-  assign hcl_offsets_built = {hcl_offsets[23:8], (CM2_SEARCH != 0) ? hcl_offsets[7:0] : 8'd0};
-
-  // Every mapped word is ORed in under its one-hot select, so the mux is one
-  // AND-OR tree behind the select flops.
-  function [31:0] pick;
-    input select;
-    input [31:0] value;
-    begin
-      pick = {32{select}} & value;
-    end
-  endfunction
-
-  // Map attributes, one bit per word
-  // A Verilog function takes at least one input, which this one does not read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [MAP_WORDS-1:0] mapped_words;
-    input build_bg;
-    begin
-      mapped_words = {MAP_WORDS{1'b0}};
-      mapped_words[A_ID[5:0]] = 1'b1;
-      mapped_words[A_BUILD[5:0]] = 1'b1;
-      mapped_words[A_CTRL[5:0]] = 1'b1;
-      mapped_words[A_STATUS[5:0]] = 1'b1;
-      mapped_words[A_IRQ_STATUS[5:0]] = 1'b1;
-      mapped_words[A_IRQ_ENABLE[5:0]] = 1'b1;
-      mapped_words[A_RESTART_CFG[5:0]] = 1'b1;
-      mapped_words[A_TRAIN_TIMER[5:0]] = 1'b1;
-      mapped_words[A_LOCK_TIMER[5:0]] = 1'b1;
-      mapped_words[A_REQ_TIMER[5:0]] = 1'b1;
-      mapped_words[A_HOLD_CFG[5:0]] = 1'b1;
-      mapped_words[A_DONE_TIMER[5:0]] = 1'b1;
-      mapped_words[A_FAULT_TIMER[5:0]] = 1'b1;
-      mapped_words[A_LOCK_CFG[5:0]] = 1'b1;
-      mapped_words[A_TAP_LIMIT0[5:0]] = 1'b1;
-      mapped_words[A_TAP_LIMIT1[5:0]] = 1'b1;
-      mapped_words[A_TAP_LIMIT2[5:0]] = 1'b1;
-      mapped_words[A_TAP_LIMIT3[5:0]] = 1'b1;
-      mapped_words[A_SUM_LIMIT[5:0]] = 1'b1;
-      mapped_words[A_PRESET0[5:0]] = 1'b1;
-      mapped_words[A_PRESET1[5:0]] = 1'b1;
-      mapped_words[A_PRESET2[5:0]] = 1'b1;
-      mapped_words[A_PRESET3[5:0]] = 1'b1;
-      mapped_words[A_LOCAL_COEF[5:0]] = 1'b1;
-      mapped_words[A_LOCAL_STS[5:0]] = 1'b1;
-      mapped_words[A_RX_FIELDS[5:0]] = 1'b1;
-      mapped_words[A_TX_FIELDS[5:0]] = 1'b1;
-      mapped_words[A_SW_REQ[5:0]] = 1'b1;
-      mapped_words[A_SW_RESULT[5:0]] = 1'b1;
-      mapped_words[A_EYE_CFG[5:0]] = 1'b1;
-      mapped_words[A_EYE_MASK[5:0]] = 1'b1;
-      mapped_words[A_EYE_CMD[5:0]] = 1'b1;
-      mapped_words[A_EYE_HEIGHT[5:0]] = 1'b1;
-      mapped_words[A_EYE_CLOSED[5:0]] = 1'b1;
-      mapped_words[A_EYE_EDGE0[5:0]] = 1'b1;
-      mapped_words[A_EYE_EDGE1[5:0]] = 1'b1;
-      mapped_words[A_EYE_EDGE2[5:0]] = 1'b1;
-      mapped_words[A_HCL_CFG[5:0]] = 1'b1;
-      mapped_words[A_HCL_RESULT[5:0]] = 1'b1;
-      mapped_words[A_HCL_OFFSET[5:0]] = 1'b1;
-      mapped_words[A_HCL_COUNT[5:0]] = 1'b1;
-      mapped_words[A_BG_CFG[5:0]] = 1'b1;
-      mapped_words[A_BG_HEIGHT[5:0]] = 1'b1;
-      mapped_words[A_CNT_HSHAKE[5:0]] = 1'b1;
-      mapped_words[A_CNT_WINDOW[5:0]] = 1'b1;
-      mapped_words[A_CNT_CRC[5:0]] = 1'b1;
-      mapped_words[A_CNT_LOSS[5:0]] = 1'b1;
-      mapped_words[A_CNT_TIMEOUT[5:0]] = 1'b1;
-      mapped_words[A_CNT_RETRY[5:0]] = 1'b1;
-      mapped_words[A_CNT_RESTART[5:0]] = 1'b1;
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function [MAP_WORDS-1:0] read_only_words;
-    input build_bg;
-    begin
-      read_only_words = {MAP_WORDS{1'b0}};
-      read_only_words[A_ID[5:0]] = 1'b1;
-      read_only_words[A_BUILD[5:0]] = 1'b1;
-      read_only_words[A_STATUS[5:0]] = 1'b1;
-      read_only_words[A_LOCAL_COEF[5:0]] = 1'b1;
-      read_only_words[A_LOCAL_STS[5:0]] = 1'b1;
-      read_only_words[A_RX_FIELDS[5:0]] = 1'b1;
-      read_only_words[A_TX_FIELDS[5:0]] = 1'b1;
-      read_only_words[A_SW_RESULT[5:0]] = 1'b1;
-      read_only_words[A_EYE_HEIGHT[5:0]] = 1'b1;
-      read_only_words[A_EYE_CLOSED[5:0]] = 1'b1;
-      read_only_words[A_EYE_EDGE0[5:0]] = 1'b1;
-      read_only_words[A_EYE_EDGE1[5:0]] = 1'b1;
-      read_only_words[A_EYE_EDGE2[5:0]] = 1'b1;
-      read_only_words[A_HCL_RESULT[5:0]] = 1'b1;
-      read_only_words[A_HCL_OFFSET[5:0]] = 1'b1;
-      read_only_words[A_HCL_COUNT[5:0]] = 1'b1;
-      read_only_words[A_BG_HEIGHT[5:0]] = build_bg;
-    end
-  endfunction
-
-  localparam [MAP_WORDS-1:0] MAPPED_WORDS = mapped_words(BUILD_BG);
-  localparam [MAP_WORDS-1:0] READ_ONLY_WORDS = read_only_words(BUILD_BG);
-
-  always @(*) begin
-    read_data = 32'd0;
-    read_data = read_data | pick(word_hot_q[A_ID[5:0]], BLT_ID_VALUE);
-    read_data = read_data | pick(word_hot_q[A_BUILD[5:0]], BUILD_VALUE);
-    read_data = read_data |
-        pick(word_hot_q[A_CTRL[5:0]], {25'd0, bg_en_q, fault_en_q, climb_en_q, auto_q, 3'd0});
-    read_data = read_data | pick(word_hot_q[A_STATUS[5:0]], {8'd0, sup_restart_count, status_low});
-    read_data = read_data | pick(word_hot_q[A_IRQ_STATUS[5:0]], {24'd0, irq_status_q});
-    read_data = read_data | pick(word_hot_q[A_IRQ_ENABLE[5:0]], {24'd0, irq_enable_q});
-    read_data = read_data | pick(word_hot_q[A_RESTART_CFG[5:0]], {28'd0, max_restarts_q});
-    read_data = read_data | pick(word_hot_q[A_TRAIN_TIMER[5:0]], {16'd0, train_timeout_q});
-    read_data = read_data | pick(word_hot_q[A_LOCK_TIMER[5:0]], {16'd0, lock_timeout_q});
-    read_data = read_data |
-        pick(word_hot_q[A_REQ_TIMER[5:0]], {12'd0, req_retries_q, req_timeout_q});
-    read_data = read_data |
-        pick(word_hot_q[A_HOLD_CFG[5:0]], {8'd0, wait_slots_q, blind_slots_q, hold_min_q});
-    read_data = read_data | pick(word_hot_q[A_DONE_TIMER[5:0]], {16'd0, done_timeout_q});
-    read_data = read_data | pick(word_hot_q[A_FAULT_TIMER[5:0]], {16'd0, fault_slots_q});
-    read_data = read_data | pick(word_hot_q[A_LOCK_CFG[5:0]], {24'd0, loss_bad_q, lock_good_q});
-    read_data = read_data | pick(
-      word_hot_q[A_TAP_LIMIT0[5:0]],
-      pack_limit(
-        tap_min_q[TAP_CM2*COEF_W+:COEF_W], tap_max_q[TAP_CM2*COEF_W+:COEF_W])
-    );
-    read_data = read_data | pick(
-      word_hot_q[A_TAP_LIMIT1[5:0]],
-      pack_limit(
-        tap_min_q[TAP_CM1*COEF_W+:COEF_W], tap_max_q[TAP_CM1*COEF_W+:COEF_W])
-    );
-    read_data = read_data | pick(
-      word_hot_q[A_TAP_LIMIT2[5:0]],
-      pack_limit(
-        tap_min_q[TAP_C0*COEF_W+:COEF_W], tap_max_q[TAP_C0*COEF_W+:COEF_W])
-    );
-    read_data = read_data | pick(
-      word_hot_q[A_TAP_LIMIT3[5:0]],
-      pack_limit(
-        tap_min_q[TAP_CP1*COEF_W+:COEF_W], tap_max_q[TAP_CP1*COEF_W+:COEF_W])
-    );
-    read_data = read_data | pick(word_hot_q[A_SUM_LIMIT[5:0]], {23'd0, sum_max_q});
-    read_data = read_data |
-        pick(word_hot_q[A_PRESET0[5:0]], pack_coef(presets_q[0*COEF_BUS_W+:COEF_BUS_W]));
-    read_data = read_data |
-        pick(word_hot_q[A_PRESET1[5:0]], pack_coef(presets_q[1*COEF_BUS_W+:COEF_BUS_W]));
-    read_data = read_data |
-        pick(word_hot_q[A_PRESET2[5:0]], pack_coef(presets_q[2*COEF_BUS_W+:COEF_BUS_W]));
-    read_data = read_data |
-        pick(word_hot_q[A_PRESET3[5:0]], pack_coef(presets_q[3*COEF_BUS_W+:COEF_BUS_W]));
-    read_data = read_data | pick(word_hot_q[A_LOCAL_COEF[5:0]], (pack_coef(rsp_coef)));
-    read_data = read_data |
-        pick(word_hot_q[A_LOCAL_STS[5:0]], {23'd0, rsp_coef_valid, rsp_tap_status});
-    read_data = read_data | pick(word_hot_q[A_RX_FIELDS[5:0]], rx_fields_q);
-    read_data = read_data | pick(word_hot_q[A_TX_FIELDS[5:0]],
-                                 {7'd0, sup_local_ready, rsp_tap_status, req_tx_req_field});
-    read_data = read_data |
-        pick(word_hot_q[A_SW_REQ[5:0]], {26'd0, sw_index_q, sw_command_q, sw_tap_q});
-    read_data = read_data |
-        pick(word_hot_q[A_SW_RESULT[5:0]], {23'd0, sw_busy_q, 5'd0, sw_result_q});
-    read_data = read_data |
-        pick(word_hot_q[A_EYE_CFG[5:0]], {8'd0, settle_q, 6'd0, dwell_scale_q, 3'd0, exp_n_q});
-    read_data = read_data | pick(word_hot_q[A_EYE_MASK[5:0]], {18'd0, lane_mask_q});
-    read_data = read_data | pick(word_hot_q[A_EYE_HEIGHT[5:0]], {eye_min_height, eye_heights});
-    read_data = read_data |
-        pick(word_hot_q[A_EYE_CLOSED[5:0]], {6'd0, eye_worst_eye, eye_closed_fig});
-    read_data = read_data | pick(
-      word_hot_q[A_EYE_EDGE0[5:0]],
-      {16'd0, sign_extend(
-        eye_edges[13:7]
-      ), sign_extend(
-        eye_edges[6:0])}
-    );
-    read_data = read_data | pick(
-      word_hot_q[A_EYE_EDGE1[5:0]],
-      {16'd0, sign_extend(
-        eye_edges[27:21]
-      ), sign_extend(
-        eye_edges[20:14])}
-    );
-    read_data = read_data | pick(
-      word_hot_q[A_EYE_EDGE2[5:0]],
-      {16'd0, sign_extend(
-        eye_edges[41:35]
-      ), sign_extend(
-        eye_edges[34:28])}
-    );
-    read_data = read_data | pick(word_hot_q[A_HCL_CFG[5:0]], {14'd0, hs_budget_q, win_budget_q});
-    read_data = read_data | pick(
-      word_hot_q[A_HCL_RESULT[5:0]],
-      {12'd0, hcl_lock_mask, hcl_final_min, 4'd0, hcl_reason, hcl_best_preset}
-    );
-    read_data = read_data | pick(word_hot_q[A_HCL_OFFSET[5:0]], {8'd0, hcl_offsets_built});
-    read_data = read_data | pick(word_hot_q[A_HCL_COUNT[5:0]], {8'd0, hcl_handshakes, hcl_windows});
-    read_data = read_data | pick(word_hot_q[A_BG_CFG[5:0]], {bg_interval, 9'd0, bg_threshold});
-    read_data = read_data | pick(word_hot_q[A_BG_HEIGHT[5:0]], bg_height);
-    read_data = read_data | pick(word_hot_q[A_CNT_HSHAKE[5:0]], {16'd0, cnt_value[0*CNT_W+:CNT_W]});
-    read_data = read_data | pick(word_hot_q[A_CNT_WINDOW[5:0]], {16'd0, cnt_value[1*CNT_W+:CNT_W]});
-    read_data = read_data | pick(word_hot_q[A_CNT_CRC[5:0]], {16'd0, cnt_value[2*CNT_W+:CNT_W]});
-    read_data = read_data | pick(word_hot_q[A_CNT_LOSS[5:0]], {16'd0, cnt_value[3*CNT_W+:CNT_W]});
-    read_data = read_data |
-        pick(word_hot_q[A_CNT_TIMEOUT[5:0]], {16'd0, cnt_value[4*CNT_W+:CNT_W]});
-    read_data = read_data | pick(word_hot_q[A_CNT_RETRY[5:0]], {16'd0, cnt_value[5*CNT_W+:CNT_W]});
-    read_data = read_data |
-        pick(word_hot_q[A_CNT_RESTART[5:0]], {16'd0, cnt_value[6*CNT_W+:CNT_W]});
-  end
-
-  assign mapped    = |(word_hot_q & MAPPED_WORDS);
-  assign read_only = |(word_hot_q & READ_ONLY_WORDS);
-
-
-
-  // ERRORS
-  wire refused;
-  wire error;
-
-  assign refused = pwrite & (
-      (word_hot_q[A_SW_REQ[5:0]] & sw_go & ~sw_go_ok) |
-      (word_hot_q[A_EYE_CMD[5:0]] & pwdata[0] & ~eye_start_ok));
-  assign error = ~mapped | (pwrite & read_only) | refused;
-  assign write_ok = write & ~error;
-
-  assign prdata = access ? read_data : 32'd0;
-  assign pslverr = access & error;
-  assign irq = irq_q;
-
-  // CONFIGURATION OUTPUTS
-  assign ctrl_start = ctrl_start_q;
-  assign ctrl_restart = ctrl_restart_q;
-  assign ctrl_stop = ctrl_stop_q;
-  assign cfg_auto = auto_q;
-  assign cfg_climb_en = climb_en_q;
-  assign cfg_fault_en = fault_en_q;
-  assign cfg_bg_en = bg_en_q;
-  assign cfg_max_restarts = max_restarts_q;
-  assign cfg_train_timeout = train_timeout_q;
-  assign cfg_lock_timeout = lock_timeout_q;
-  assign cfg_req_timeout = req_timeout_q;
-  assign cfg_req_retries = req_retries_q;
-  assign cfg_hold_min = hold_min_q;
-  assign cfg_blind_slots = blind_slots_q;
-  assign cfg_wait_slots = wait_slots_q;
-  assign cfg_done_timeout = done_timeout_q;
-  assign cfg_fault_slots = fault_slots_q;
-  assign cfg_lock_good = lock_good_q;
-  assign cfg_loss_bad = loss_bad_q;
-  assign cfg_tap_min = tap_min_q;
-  assign cfg_tap_max = tap_max_q;
-  assign cfg_sum_max = sum_max_q;
-  assign cfg_presets = presets_q;
-  assign cfg_exp_n = exp_n_q;
-  assign cfg_dwell_scale = dwell_scale_q;
-  assign cfg_settle = settle_q;
-  assign cfg_lane_mask = lane_mask_q;
-  assign cfg_win_budget = win_budget_q;
-  assign cfg_hs_budget = hs_budget_q;
   assign cfg_bg_interval = bg_interval;
 
 endmodule

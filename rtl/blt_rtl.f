@@ -12,6 +12,8 @@ rtl/blt_framer.v
 rtl/blt_hill_climber.v
 rtl/blt_prbs31.v
 rtl/blt_regs.v
+rtl/blt_regs_config.v
+rtl/blt_regs_status.v
 rtl/blt_req_engine.v
 rtl/blt_reset_sync.v
 rtl/blt_responder.v

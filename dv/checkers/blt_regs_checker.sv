@@ -1,24 +1,12 @@
 // APB3 response rules, interrupt status and the software request gate.
-module blt_regs_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       psel,
-    input logic       penable,
-    input logic       pready,
-    input logic       pslverr,
-    input logic       irq,
-    input logic [7:0] irq_status_q,
-    input logic [7:0] irq_enable_q,
-    input logic [7:0] irq_set,
-    input logic       sw_busy_q,
-    input logic       sw_cmd_valid,
-    input logic [2:0] sup_state,
-    input logic       eye_start
+module blt_regs_config_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pready,
+    input logic pslverr
 );
-
-  /* verilator lint_off UNUSEDPARAM */
-  `include "blt_states.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // APB RESPONSE
   assert property (@(posedge clk) pslverr |-> psel && penable)
@@ -32,6 +20,25 @@ module blt_regs_checker (
 
   assert property (@(posedge clk) rst_n |-> pready)
   else $error("registers: PREADY low outside reset");
+
+endmodule
+
+module blt_regs_status_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       irq,
+    input logic [7:0] irq_status_q,
+    input logic [7:0] irq_enable_q,
+    input logic [7:0] irq_set,
+    input logic       sw_busy_q,
+    input logic       sw_cmd_valid,
+    input logic [2:0] sup_state,
+    input logic       eye_start
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "blt_states.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // INTERRUPTS
   assert property (@(posedge clk) disable iff (!rst_n) irq_set != 8'd0 |=> (irq_status_q & $past(
@@ -62,4 +69,5 @@ module blt_regs_checker (
 
 endmodule
 
-bind blt_regs blt_regs_checker u_regs_checker (.*);
+bind blt_regs_config blt_regs_config_checker u_config_checker (.*);
+bind blt_regs_status blt_regs_status_checker u_status_checker (.*);

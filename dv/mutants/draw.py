@@ -18,7 +18,8 @@ UNITS = {
     "req_engine": ["rtl/blt_req_engine.v"],
     "responder": ["rtl/blt_responder.v"],
     "supervisor": ["rtl/blt_supervisor.v"],
-    "registers": ["rtl/blt_regs.v", "rtl/blt_rx_glue.v"],
+    "registers": ["rtl/blt_regs.v", "rtl/blt_regs_config.v", "rtl/blt_regs_status.v",
+                  "rtl/blt_rx_glue.v"],
     "eye": ["rtl/blt_eye_monitor.v", "rtl/blt_eye_search.v", "rtl/blt_eye_capture.v",
             "rtl/blt_adder_tree.v"],
     "climber": ["rtl/blt_hill_climber.v"],
@@ -63,6 +64,8 @@ TESTS = {
     "rtl/blt_responder.v": "hs_case",
     "rtl/blt_supervisor.v": "restart_causes",
     "rtl/blt_regs.v": "crc_handshake",
+    "rtl/blt_regs_config.v": "crc_handshake",
+    "rtl/blt_regs_status.v": "crc_handshake",
     "rtl/blt_rx_glue.v": "retrain",
 }
 
