@@ -23,10 +23,8 @@ module blt_bundle_launch (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SPACING_W = 4;
-  localparam integer QUIET_W = 6;
   localparam integer FRAME_DELAY = LAUNCH_DELAY - 1;
   localparam [SPACING_W-1:0] SPACING_FULL = SLOT_CYCLES[SPACING_W-1:0];
-  localparam [QUIET_W-1:0] QUIET_LIMIT = 6'd36;  // three slots
 
   // FRAME-DRIVEN REQUEST
   // The launch is decided two cycles after the frame end, so the toggle and
@@ -41,25 +39,6 @@ module blt_bundle_launch (
     end
   end
 
-  // STALLED FRAMES
-  // A deframer that stays pending without frame ends (its clock is gated in
-  // mission) hands the launch back to the free-running slot, so a change of
-  // mode still crosses.
-  reg  [QUIET_W-1:0] quiet_q;
-  wire               frames_stalled;
-
-  assign frames_stalled = (quiet_q == QUIET_LIMIT);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quiet_q <= {QUIET_W{1'b0}};
-    end else if (frame_end || !frame_pending) begin
-      quiet_q <= {QUIET_W{1'b0}};
-    end else if (!frames_stalled) begin
-      quiet_q <= quiet_q + 1'b1;
-    end
-  end
-
   // LAUNCH SPACING
   // A request that comes less than one slot after the last launch is dropped.
   // The bundle always carries the whole state, so the next one makes up for it.
@@ -71,7 +50,7 @@ module blt_bundle_launch (
 
   assign spacing_met   = (since_q == SPACING_FULL);
   assign frame_request = frame_delay_q[FRAME_DELAY-1];
-  assign slot_request  = slot_tick & (~frame_pending | frames_stalled);
+  assign slot_request  = slot_tick & ~frame_pending;
   assign launch_now    = (frame_request | slot_request) & spacing_met;
 
   always @(posedge clk or negedge rst_n) begin

@@ -64,7 +64,7 @@ module blt_bundle_launch_checker (
   assert property (@(posedge clk) disable iff (!rst_n) launch |-> $past(
       frame_end, LAUNCH_DELAY
   ) || $past(
-      slot_tick
+      slot_tick && !frame_pending
   ));
 
   a_frame_launch :
