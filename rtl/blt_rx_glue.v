@@ -71,11 +71,6 @@ module blt_rx_glue #(
   `include "blt_states.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [1:0] OWNER_NONE = 2'd0;
-  localparam [1:0] OWNER_HCL = 2'd1;
-  localparam [1:0] OWNER_BG = 2'd2;
-  localparam [1:0] OWNER_SW = 2'd3;
-
   wire in_train;
   wire in_idle;
 
@@ -153,15 +148,16 @@ module blt_rx_glue #(
   // is dropped. A background window is aborted in the first cycle out of
   // mission, so the monitor is free for the climber in the next. A climber
   // start that meets a busy monitor waits for it, and one in the cycle of its
-  // abort is dropped.
-  reg  [1:0] owner_q;
-  reg        hcl_pending_q;
-  reg        recent_start_q;
-  reg        bg_busy_q;
-  wire       eye_free;
-  wire       start_hcl;
-  wire       start_sw;
-  wire       start_bg;
+  // abort is dropped. A software window needs no owner, because its result
+  // is read from the registers.
+  reg  hcl_owner_q;
+  reg  hcl_pending_q;
+  reg  recent_start_q;
+  reg  bg_busy_q;  // background window in flight
+  wire eye_free;
+  wire start_hcl;
+  wire start_sw;
+  wire start_bg;
 
   assign eye_free  = ~eye_win_busy & ~recent_start_q;
   assign start_hcl = (hcl_win_start | hcl_pending_q) & in_train & eye_free & ~hcl_abort;
@@ -169,7 +165,7 @@ module blt_rx_glue #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owner_q        <= OWNER_NONE;
+      hcl_owner_q    <= 1'b0;
       hcl_pending_q  <= 1'b0;
       recent_start_q <= 1'b0;
       bg_busy_q      <= 1'b0;
@@ -177,17 +173,9 @@ module blt_rx_glue #(
       recent_start_q <= eye_win_start;
 
       if (start_hcl) begin
-        owner_q <= OWNER_HCL;
-      end else if (start_sw) begin
-        owner_q <= OWNER_SW;
-      end else if (start_bg) begin
-        owner_q <= OWNER_BG;
-      end else if (eye_win_done) begin
-        owner_q <= OWNER_NONE;
-      end else if ((owner_q == OWNER_HCL) && hcl_abort) begin
-        owner_q <= OWNER_NONE;
-      end else if ((owner_q == OWNER_BG) && !sup_mission) begin
-        owner_q <= OWNER_NONE;
+        hcl_owner_q <= 1'b1;
+      end else if (start_sw || start_bg || eye_win_done || hcl_abort) begin
+        hcl_owner_q <= 1'b0;
       end
 
       if (start_hcl || hcl_abort || !in_train) begin
@@ -206,8 +194,8 @@ module blt_rx_glue #(
 
   assign eye_win_start = start_hcl | start_sw | start_bg;
   assign eye_bg_mode   = start_bg | bg_busy_q;
-  assign hcl_win_done  = eye_win_done & (owner_q == OWNER_HCL);
-  assign bg_win_done   = eye_win_done & (owner_q == OWNER_BG);
+  assign hcl_win_done  = eye_win_done & hcl_owner_q;
+  assign bg_win_done   = eye_win_done & bg_busy_q;
 
   // BACKGROUND SCHEDULE
   generate
@@ -222,7 +210,7 @@ module blt_rx_glue #(
       assign start_bg = bg_run & bg_due_q & ~bg_busy_q & eye_free;
 
       // Only while busy, so no other start can fall in the abort cycle.
-      assign eye_win_abort = (owner_q == OWNER_BG) & ~sup_mission & eye_win_busy;
+      assign eye_win_abort = bg_busy_q & ~sup_mission & eye_win_busy;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
