@@ -47,6 +47,14 @@ DRAWS = [
     ["supervisor", "registers"],
 ]
 
+# Refill draws, in order: label, units and the first row number. A refill is
+# drawn once, while no row has that number or a higher one. It takes only the
+# rows that its units lack against their shares after rows left the table,
+# and never a line that a row of the table already holds.
+REFILLS = [
+    ("refill-1", ["framer", "registers"], 31),
+]
+
 # Catching test of each file's rows
 TESTS = {
     "rtl/blt_deframer.v": "deframer",
@@ -72,7 +80,6 @@ TESTS = {
 # Rows whose fault shows in another test than their file's. A test is a name
 # from the unit or top-level list, or name/seed for one of its lines.
 ROW_TESTS = {
-    "M01": "retrain",  # slot launch while the deframer clock is gated in mission
     "M17": "silent_partner",  # request time-outs and failed results
     "M18": "restart_causes",  # commands accepted in ready come from the climber
     "M22": "offset_sweep",  # our responder serves preset 2
@@ -80,6 +87,7 @@ ROW_TESTS = {
     "M25": "silent_partner",  # lock not acquired in training
     "M29": "retrain/124",  # build without the background monitor
     "M30": "handover",  # software restart cause
+    "M31": "handover",  # training started from CTRL
 }
 
 HEADER = [
@@ -350,26 +358,31 @@ def write_table(rows):
             table.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
 
 
-def draw(draw_index, units, rows):
+def shortfall(units, rows):
+    return {(unit, kind): SHARES[unit][index] - sum(
+        1 for row in rows if row["unit"] == unit and row["class"] == kind)
+        for unit in units for index, kind in enumerate(("control", "data"))}
+
+
+def draw(label, units, rows, need, first=1):
     pool = []
     lines = {}
+    taken = set("%s:%s" % (row["file"], locate(row)) for row in rows)
     for unit in units:
         for path in UNITS[unit]:
             groups = constant_groups(include_text(path))
             for number, text, kind in scan(path):
                 options = mutations(code_part(text), groups)
-                if options:
-                    key = "%s:%d" % (path, number)
+                key = "%s:%d" % (path, number)
+                if options and key not in taken:
                     lines[key] = (unit, path, number, text, kind, options)
                     pool.append(key)
-    need = {(unit, kind): SHARES[unit][index] for unit in units
-            for index, kind in enumerate(("control", "data"))}
-    for key in shuf(pool, "draw-%d" % draw_index):
+    for key in shuf(pool, label):
         unit, path, number, text, kind, options = lines[key]
-        if need[(unit, kind)] == 0:
+        if need[(unit, kind)] <= 0:
             continue
         need[(unit, kind)] -= 1
-        row_id = "M%02d" % (len(rows) + 1)
+        row_id = "M%02d" % max([first] + [int(row["id"][1:]) + 1 for row in rows])
         operators = sorted(set(operator for operator, _ in options))
         operator = shuf(operators, row_id + "-operator")[0]
         choices = [new for name, new in options if name == operator]
@@ -379,7 +392,7 @@ def draw(draw_index, units, rows):
                      "old": old.strip(), "new": new.strip(), "class": kind,
                      "operator": operator, "test": ROW_TESTS.get(row_id, TESTS[path]),
                      "waiver": "-"})
-    short = {key: count for key, count in need.items() if count}
+    short = {key: count for key, count in need.items() if count > 0}
     if short:
         sys.exit("too few candidate lines: %s" % short)
 
@@ -436,13 +449,21 @@ def main():
             print(found)
         return
     rows = read_table()
+    if "--drop-gone" in sys.argv:
+        gone = [row["id"] for row in rows if locate(row) is None]
+        rows = [row for row in rows if row["id"] not in gone]
+        if gone:
+            print("gone: " + " ".join(gone))
     drawn = set(row["unit"] for row in rows)
     for index, units in enumerate(DRAWS, 1):
         pending = [unit for unit in units if unit not in drawn]
         if pending and len(pending) != len(units):
             sys.exit("draw %d is partly in the table: %s" % (index, pending))
         if pending:
-            draw(index, units, rows)
+            draw("draw-%d" % index, units, rows, shortfall(units, rows))
+    for label, units, first in REFILLS:
+        if max([0] + [int(row["id"][1:]) for row in rows]) < first:
+            draw(label, units, rows, shortfall(units, rows), first)
     write_table(rows)
     if "--candidates" in sys.argv:
         for unit, paths in UNITS.items():
