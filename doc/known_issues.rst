@@ -30,3 +30,7 @@ Checks not yet run
   the routed netlist, and the gate-level test from an unknown start state.
   These are release checks and have not been run.
 - Line and branch coverage and the formal proofs are not part of CI yet.
+- After the refill draw of the mutant table only the framer and register rows
+  were run again. The other 21 rows show the last run of the whole table,
+  which came before the stalled-frame counter and the unread eye owner states
+  were removed.

@@ -99,7 +99,12 @@ Table rules
 
 - The table is committed before any of its rows is run.
 - A row leaves the table only if it does not build or its line is gone.
-- Later draws only add rows, and a unit is drawn once.
+  ``draw.py --drop-gone`` removes the rows whose line is gone.
+- Later draws only add rows, and a unit is drawn once in the first draws.
+- When rows have left, a refill draw with its own label gives each of its
+  units back exactly the rows it lacks against its share in each class. Its
+  pool is the unit's present candidate lines less those that a row already
+  holds, and its rows take new numbers, so no number is used twice.
 - A survivor gets a new test, or is proved equivalent with its proof named in
   the ``waiver`` column, or is waived there with its reason. At most two rows
   are waived.
@@ -120,35 +125,11 @@ Equivalence proofs
 ------------------
 
 An equivalent row stands on a formal proof in ``dv/mutants/proof/``, named
-after the row (``m27_owner.sby``). The runner runs it with SymbiYosys whenever the row's
-test passes, in the row's copy, where ``rtl/`` holds the changed line and
-``gold/`` the unchanged RTL. The row counts as equivalent only while the proof
-passes.
-
-We use SymbiYosys with the PDR engine rather than eqy or mcy. eqy compares
-the two designs cut at their matching registers, while the rows we waive are
-equivalent only in the states reachable from reset. mcy draws its own faults
-and cannot take the rows of this table. A proof therefore either builds a miter
-of the unchanged and the changed module and starts both from the reset state,
-or shows that the state in which the row changes the design is never reached.
-Each proof was also run against a real difference, to be sure that it can
-fail.
-
-==========  ==================================================================
-proof       what it shows
-==========  ==================================================================
-m01_stall   With the deframer, its clock gate, the receive glue and the
-            bundle launch wired as in ``blt_top`` and every other input free,
-            the launch never sees ``frame_pending`` high for 36 cycles without
-            a frame end. The glue masks ``frame_pending`` while the deframer
-            clock is stopped, and a running deframer ends a frame every 12
-            cycles. Fed the deframer's unmasked output the proof fails, as it
-            should.
-m27_owner   The receive glue with and without the row's change gives the same
-            outputs from reset for every input sequence, in both builds. No
-            logic tells the software owner from no owner. Run on M23, whose
-            equivalence rests on the eye monitor, the same miter fails.
-==========  ==================================================================
+after the row (``m07_name.sby``). The runner runs it with SymbiYosys whenever
+the row's test passes, in the row's copy, where ``rtl/`` holds the changed
+line and ``gold/`` the unchanged RTL. The row counts as equivalent only while
+the proof passes. No row of the present table needs a proof, and none is
+waived.
 
 Shares
 ------
@@ -159,30 +140,36 @@ to five rows because most of its lines repeat one address-decode pattern, and
 the request engine and responder get three rows each, close to the
 supervisor's share.
 
-==============================  =======  ====  =====  ======
+==============================  =======  ====  =====  ===========
 unit                            control  data  total  draw
-==============================  =======  ====  =====  ======
+==============================  =======  ====  =====  ===========
 deframer                        2        2     4      1
-framer and crossing             2        2     4      1
+framer and crossing             2        2     4      1, refill-1
 request engine                  2        1     3      4
 responder                       1        2     3      4
 supervisor                      2        1     3      5
-registers                       2        3     5      5
+registers                       2        3     5      5, refill-1
 eye monitor                     2        2     4      2
 hill climber                    2        2     4      3
 total                           15       15    30
-==============================  =======  ====  =====  ======
+==============================  =======  ====  =====  ===========
+
+Refill-1 replaced M01 (framer, control) and M23 and M27 (registers,
+control). Their lines went when the stalled-frame counter of the bundle
+launch and the eye owner states that nothing read were removed from the
+design. Its units hold neither the hill climber nor the responder, so it drew
+no line in them.
 
 Results
 -------
 
-Measured with ``make mutants`` on the whole table, after every selected test
-had passed on the unchanged design.
+The rows of the framer and register units, M31 to M33 among them, were run
+with ``make mutants UNITS="framer registers"`` after the refill draw. The
+other rows show the last run of the whole table, from before the refill.
 
 ====  ==========  =========================  =======  =======================  ==========
 id    unit        line (as drawn)            class    test                     result
 ====  ==========  =========================  =======  =======================  ==========
-M01   framer      blt_bundle_launch.v:74     control  retrain                  equivalent
 M02   framer      blt_bundle_capture.v:62    control  hs_case                  killed
 M03   deframer    blt_deframer.v:301         control  deframer                 killed
 M04   deframer    blt_deframer.v:355         control  deframer                 killed
@@ -204,29 +191,20 @@ M19   responder   blt_responder.v:44         control  hs_case                  k
 M20   req_engine  blt_req_engine.v:309       data     hs_case                  killed
 M21   responder   blt_responder.v:122        data     hs_case                  killed
 M22   responder   blt_responder.v:142        data     offset_sweep             killed
-M23   registers   blt_rx_glue.v:187          control  bg_abort                 waived
 M24   registers   blt_regs_status.v:120      data     reg_access/12            killed
 M25   supervisor  blt_supervisor.v:291       control  silent_partner           killed
 M26   supervisor  blt_supervisor.v:338       control  restart_causes           killed
-M27   registers   blt_rx_glue.v:179          control  retrain                  equivalent
 M28   registers   blt_regs_config.v:444      data     crc_handshake            killed
 M29   registers   blt_regs_status.v:119      data     reg_access/12            killed
 M30   supervisor  blt_supervisor.v:333       data     handover                 killed
+M31   registers   blt_regs_config.v:634      control  handover                 killed
+M32   registers   blt_regs_config.v:205      control  crc_handshake            killed
+M33   framer      blt_framer.v:55            control  hs_case                  killed
 ====  ==========  =========================  =======  =======================  ==========
 
-Of the 30 rows, 27 are killed, 2 are proved equivalent and 1 is waived.
+All 30 rows are killed. None is proved equivalent or waived.
 
-- M01 removes the stalled-frame term from the launch request, which no input of
-  ``blt_top`` can reach (proof ``m01_stall``).
-- M27 sets the eye owner to none instead of software. No logic tells the two
-  apart, so the receive glue's outputs match from reset (proof ``m27_owner``).
-- M23 leaves the hill climber as the eye owner after a background window is
-  aborted. The owner left by the abort is never read, because the eye
-  monitor ends no window it did not start and the next start sets the owner
-  again. A proof of the receive glue alone fails, because its free done input
-  can arrive without a start, so the row is waived with this reason.
-
-The proofs run with SymbiYosys on a miter of the unchanged and the changed
-unit from reset, rather than with eqy or mcy. eqy matches the two designs at
-their registers, and these rows are equivalent only from reset. mcy draws its
-own faults and cannot run the rows of this table.
+- M31 holds the START strobe of CTRL low, so ``handover`` never leaves idle.
+- M32 holds PREADY low, which the register checker reports at once.
+- M33 keeps the framer from starting a frame, which the framer checker
+  reports.
