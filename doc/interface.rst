@@ -765,14 +765,20 @@ A lock loss during coordinate descent marks a partner setting in the same
 way. A setting is the best preset index with the three offsets. A move of
 step ``s`` on tap ``t`` in direction ``d`` from the offsets ``o`` requests the
 settings ``o + k*d`` on tap ``t`` for ``k`` from 1 to ``s`` in turn, and its
-revert requests them back. A lock loss while a move is in flight (its steps,
-its window or its revert) marks the farthest setting that the move has
-requested, whether or not that handshake completed, because every setting
-before it held lock. The climber keeps up to four marked settings, and a
-fifth replaces the oldest. Before a move is made its settings are compared
-with the marked ones. A move that would request a marked setting is not made.
-It takes no handshake and no window and counts as a rejected move: the
-climber tries the other direction, or goes on to the next tap, and a pass in
-which every move was rejected or not accepted counts towards convergence as
-before. The marked settings survive restarts and are cleared together with
-the preset mask.
+revert requests them back. A step counts as requested from the cycle its
+command is offered to the request engine. A step answered minimum or maximum
+leaves the partner where it was, so from that answer on it no longer counts.
+The move is in flight from the offer of its first step until it is accepted,
+its last revert is answered, or its first step is answered minimum or
+maximum. A lock loss while a move is in flight (its steps, its window or its
+revert) marks the farthest setting that the move has requested, whether or
+not that handshake completed, because every setting before it held lock. A
+further lock loss in the same move marks a setting only if the farthest
+setting has changed since the move's last mark. The climber keeps up to four
+marked settings, and a fifth replaces the oldest. Before a move is made, and
+after its budget check, its settings are compared with the marked ones. A
+move that would request a marked setting is not made. It takes no handshake
+and no window and counts as a rejected move: the climber tries the other
+direction, or goes on to the next tap, and a pass in which every move was
+rejected or not accepted counts towards convergence as before. The marked
+settings survive restarts and are cleared together with the preset mask.
