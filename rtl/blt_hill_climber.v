@@ -71,6 +71,7 @@ module blt_hill_climber #(
   localparam [STATE_W-1:0] ST_BUDGET = 4'd10;  // budget check before every move
   localparam [STATE_W-1:0] ST_TRY_OTHER = 4'd11;
   localparam [STATE_W-1:0] ST_NEXT_TAP = 4'd12;
+  localparam [STATE_W-1:0] ST_SCREEN = 4'd13;  // move compared with the marked settings
 
   localparam [JOB_W-1:0] JOB_MEASURE = 2'd0;  // preset handshake and window
   localparam [JOB_W-1:0] JOB_RETURN = 2'd1;  // preset handshake back to the best
@@ -83,6 +84,9 @@ module blt_hill_climber #(
   localparam [STEP_W-1:0] FIRST_STEP = HCL_START_STEP[STEP_W-1:0];
   localparam [STEP_W-1:0] LAST_STEP = 2'd1;
   localparam CM2_BUILT = (CM2_SEARCH == 1);
+  localparam integer MARKS = 4;
+  localparam integer MARK_INDEX_W = 2;
+  localparam integer SETTING_W = 2 + 3 * OFFSET_W;  // best preset and the three offsets
 
   generate
     if ((HCL_START_STEP < 1) || (HCL_START_STEP >= (1 << STEP_W))) begin : g_illegal_start_step
@@ -124,6 +128,8 @@ module blt_hill_climber #(
   reg [OFFSET_W-1:0] offset_cm2_q;
   reg [OFFSET_W-1:0] offset_cm1_q;
   reg [OFFSET_W-1:0] offset_cp1_q;
+  reg [OFFSET_W-1:0] far_offset_q;  // tap offset of the farthest setting the move requested
+  reg far_marked_q;
 
   // METRIC
   reg [HEIGHT_W-1:0] recorded_min_q;
@@ -169,6 +175,7 @@ module blt_hill_climber #(
   wire preset_window = (job_q == JOB_MEASURE) & preset_window_state;
   wire lock_mark = lock_loss & busy_q & (preset_handshake | preset_window);
   wire [3:0] lock_mask_marked = lock_mask_q | ({3'd0, lock_mark} << cmd_preset_q);
+  wire mask_full_start = start & (lock_mask_marked == 4'hF);
 
   // A restart comes as an abort followed by a start, and keeps the mask. An abort that no
   // start follows within CLEAR_DELAY cycles (stop, or entry to failed) clears it.
@@ -192,7 +199,7 @@ module blt_hill_climber #(
       lock_mask_q <= 4'd0;
     end else if (mask_clear) begin
       lock_mask_q <= 4'd0;
-    end else if (start && (lock_mask_marked == 4'hF)) begin
+    end else if (mask_full_start) begin
       lock_mask_q <= 4'd0;
     end else begin
       lock_mask_q <= lock_mask_marked;
@@ -336,6 +343,135 @@ module blt_hill_climber #(
       pass_over     = 1'b0;
     end
   end
+
+  // MARKED SETTINGS
+  reg [OFFSET_W-1:0] tap_offset;
+
+  always @(*) begin
+    case (tap_q)
+      TAP_CM2[TAP_IDX_W-1:0]: tap_offset = offset_cm2_q;
+      TAP_CM1[TAP_IDX_W-1:0]: tap_offset = offset_cm1_q;
+      default:                tap_offset = offset_cp1_q;
+    endcase
+  end
+
+  wire [OFFSET_W-1:0] direction = increment_q ? {{(OFFSET_W - 1) {1'b0}}, 1'b1} : {OFFSET_W{1'b1}};
+  wire move_job = (job_q == JOB_STEP) | (job_q == JOB_REVERT);
+  wire handshake_state = (state_q == ST_COMMAND) | (state_q == ST_RESULT);
+  wire window_state = (state_q == ST_WINDOW) | (state_q == ST_WINDOW_WAIT) |
+      (state_q == ST_SAMPLE) | (state_q == ST_JUDGE);
+  wire move_in_flight = busy_q & move_job & (handshake_state | window_state);
+
+  wire [MARKS-1:0] mark_hit;
+  wire move_blocked = |mark_hit;
+  wire move_issue = running & (state_q == ST_SCREEN) & ~move_blocked;
+  wire step_job_result = result_ok & (job_q == JOB_STEP);
+  wire step_follows = step_job_result & result_updated & ~taken_next_full;
+  wire step_refused = step_job_result & ~result_updated;
+
+  // A step refused at a limit leaves the partner where it was, so the farthest setting
+  // falls back by one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_offset_q <= {OFFSET_W{1'b0}};
+    end else if (move_issue) begin
+      far_offset_q <= tap_offset + direction;
+    end else if (step_follows) begin
+      far_offset_q <= far_offset_q + direction;
+    end else if (step_refused) begin
+      far_offset_q <= far_offset_q - direction;
+    end
+  end
+
+  wire mark_write = lock_loss & move_in_flight & ~far_marked_q;
+  wire marks_clear = mask_clear | mask_full_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_marked_q <= 1'b0;
+    end else if (move_issue || step_follows || step_refused) begin
+      far_marked_q <= 1'b0;
+    end else if (mark_write) begin
+      far_marked_q <= 1'b1;
+    end
+  end
+
+  wire [OFFSET_W-1:0] far_cm2 = (tap_q == TAP_CM2[TAP_IDX_W-1:0]) ? far_offset_q : offset_cm2_q;
+  wire [OFFSET_W-1:0] far_cm1 = (tap_q == TAP_CM1[TAP_IDX_W-1:0]) ? far_offset_q : offset_cm1_q;
+  wire [OFFSET_W-1:0] far_cp1 = (tap_q == TAP_CP1[TAP_IDX_W-1:0]) ? far_offset_q : offset_cp1_q;
+  wire [SETTING_W-1:0] far_setting = {best_preset_q, far_cp1, far_cm1, far_cm2};
+
+  // Entries are written in turn, so the next one to write is the oldest.
+  reg [MARK_INDEX_W-1:0] mark_next_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_next_q <= {MARK_INDEX_W{1'b0}};
+    end else if (marks_clear) begin
+      mark_next_q <= {MARK_INDEX_W{1'b0}};
+    end else if (mark_write) begin
+      mark_next_q <= mark_next_q + 1'b1;
+    end
+  end
+
+  // The comparison runs in ST_BUDGET into the _s1 registers and is judged in ST_SCREEN.
+  wire [OFFSET_W-1:0] step_wide = {{(OFFSET_W - STEP_W) {1'b0}}, step_q};
+
+  genvar mark;
+  generate
+    for (mark = 0; mark < MARKS; mark = mark + 1) begin : g_mark
+      reg valid_q;
+      reg [SETTING_W-1:0] setting_q;
+      reg match_s1;
+      reg [OFFSET_W-1:0] distance_s1;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q   <= 1'b0;
+          setting_q <= {SETTING_W{1'b0}};
+        end else if (marks_clear) begin
+          valid_q <= 1'b0;
+        end else if (mark_write && (mark_next_q == mark)) begin
+          valid_q   <= 1'b1;
+          setting_q <= far_setting;
+        end
+      end
+
+      wire [1:0] entry_preset = setting_q[3*OFFSET_W+:2];
+      wire [OFFSET_W-1:0] entry_cm2 = setting_q[0+:OFFSET_W];
+      wire [OFFSET_W-1:0] entry_cm1 = setting_q[OFFSET_W+:OFFSET_W];
+      wire [OFFSET_W-1:0] entry_cp1 = setting_q[2*OFFSET_W+:OFFSET_W];
+
+      wire same_cm2 = (tap_q == TAP_CM2[TAP_IDX_W-1:0]) | (entry_cm2 == offset_cm2_q);
+      wire same_cm1 = (tap_q == TAP_CM1[TAP_IDX_W-1:0]) | (entry_cm1 == offset_cm1_q);
+      wire same_cp1 = (tap_q == TAP_CP1[TAP_IDX_W-1:0]) | (entry_cp1 == offset_cp1_q);
+      wire same_others = same_cm2 & same_cm1 & same_cp1 & (entry_preset == best_preset_q);
+
+      reg [OFFSET_W-1:0] entry_tap;
+
+      always @(*) begin
+        case (tap_q)
+          TAP_CM2[TAP_IDX_W-1:0]: entry_tap = entry_cm2;
+          TAP_CM1[TAP_IDX_W-1:0]: entry_tap = entry_cm1;
+          default:                entry_tap = entry_cp1;
+        endcase
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          match_s1    <= 1'b0;
+          distance_s1 <= {OFFSET_W{1'b0}};
+        end else begin
+          match_s1    <= valid_q & same_others;
+          distance_s1 <= increment_q ? (entry_tap - tap_offset) : (tap_offset - entry_tap);
+        end
+      end
+
+      // Hit when the entry lies 1 to s steps out in the move's direction
+      assign mark_hit[mark] = match_s1 & (distance_s1 != {OFFSET_W{1'b0}}) &
+          (distance_s1 <= step_wide);
+    end
+  endgenerate
 
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
@@ -511,6 +647,14 @@ module blt_hill_climber #(
               done_q   <= 1'b1;
               busy_q   <= 1'b0;
               state_q  <= ST_IDLE;
+            end else begin
+              state_q <= ST_SCREEN;
+            end
+          end
+
+          ST_SCREEN: begin
+            if (move_blocked) begin
+              state_q <= ST_TRY_OTHER;
             end else begin
               job_q       <= JOB_STEP;
               taken_q     <= {STEP_W{1'b0}};
