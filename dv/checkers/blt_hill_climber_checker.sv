@@ -13,6 +13,7 @@ module blt_hill_climber_checker #(
     input logic [ 1:0] cmd_preset,
     input logic        cmd_ready,
     input logic        res_valid,
+    input logic [ 2:0] res_code,
     input logic        win_start,
     input logic        win_done,
     input logic        done,
@@ -22,7 +23,12 @@ module blt_hill_climber_checker #(
     input logic [ 7:0] recorded_min,
     input logic [23:0] recorded_fig,
     input logic        metric_taken,  // best preset replaced or move accepted
-    input logic        move_accept
+    input logic        move_accept,
+    input logic [ 1:0] best_preset,
+    input logic [23:0] offsets,
+    input logic        step_job,  // command is a step of a move, not a revert
+    input logic [ 3:0] mark_valid,
+    input logic [25:0] mark_setting[4]  // preset, c(+1), c(-1) and c(-2) offsets
 );
 
   // The properties are disabled by the asynchronous reset, which Verilator reads as a
@@ -91,6 +97,59 @@ module blt_hill_climber_checker #(
       ((recorded_min == 8'd0) && (previous_min == 8'd0) && (recorded_fig < previous_fig));
   wire tap_command = cmd_valid && (cmd_type != CMD_PRESET);
 
+  // STEP SETTINGS
+  // The steps of one move run back to back with updated answers. A window, a revert, a
+  // preset, a limit answer or a restart ends the run, and the next step starts a new move.
+  logic       chain_open;
+  logic [1:0] chain_tap;
+  logic [1:0] chain_type;
+  logic [7:0] chain_reach;
+
+  wire step_offer = tap_command && step_job && !previous_waiting;
+  wire chain_continues = chain_open && (chain_tap == cmd_tap) && (chain_type == cmd_type);
+  wire [7:0] step_reach = chain_continues ? chain_reach + 8'd1 : 8'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_open  <= 1'b0;
+      chain_tap   <= 2'd0;
+      chain_type  <= 2'd0;
+      chain_reach <= 8'd0;
+    end else if (start || abort || win_start) begin
+      chain_open <= 1'b0;
+    end else if (step_offer) begin
+      chain_open  <= 1'b1;
+      chain_tap   <= cmd_tap;
+      chain_type  <= cmd_type;
+      chain_reach <= step_reach;
+    end else if (cmd_valid && !step_job) begin
+      chain_open <= 1'b0;
+    end else if (res_valid && (res_code != RES_UPDATED)) begin
+      chain_open <= 1'b0;
+    end
+  end
+
+  function automatic logic [25:0] requested_setting(input logic [1:0] tap, input logic increment,
+                                                    input logic [7:0] reach);
+    logic [7:0] offset[4];
+    offset[TAP_CM2] = offsets[7:0];
+    offset[TAP_CM1] = offsets[15:8];
+    offset[TAP_CP1] = offsets[23:16];
+    offset[TAP_C0]  = 8'd0;
+    offset[tap] = increment ? (offset[tap] + reach) : (offset[tap] - reach);
+    return {best_preset, offset[TAP_CP1], offset[TAP_CM1], offset[TAP_CM2]};
+  endfunction
+
+  wire [25:0] step_setting = requested_setting(cmd_tap, cmd_type == CMD_INC, step_reach);
+  logic step_marked;
+
+  always_comb begin
+    step_marked = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      if (mark_valid[i] && (mark_setting[i] == step_setting)) step_marked = 1'b1;
+    end
+  end
+
   // RECORDED METRIC
   assert property (@(posedge clk) disable iff (!rst_n)
       (previous_valid && !previous_start) |-> (final_min >= previous_final))
@@ -111,6 +170,9 @@ module blt_hill_climber_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       previous_waiting |-> (cmd_valid && (command_fields == previous_fields)))
   else $error("climber: command withdrawn or changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) step_offer |-> !step_marked)
+  else $error("climber: step requests the marked setting %h", step_setting);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid |-> ((cmd_type == CMD_INC) || (cmd_type == CMD_DEC) || (cmd_type == CMD_PRESET)))
@@ -159,6 +221,7 @@ bind blt_hill_climber blt_hill_climber_checker #(
     .cmd_preset  (cmd_preset),
     .cmd_ready   (cmd_ready),
     .res_valid   (res_valid),
+    .res_code    (res_code),
     .win_start   (win_start),
     .win_done    (win_done),
     .done        (done),
@@ -168,5 +231,10 @@ bind blt_hill_climber blt_hill_climber_checker #(
     .recorded_min(recorded_min_q),
     .recorded_fig(recorded_fig_q),
     .metric_taken(preset_take | move_accept),
-    .move_accept (move_accept)
+    .move_accept (move_accept),
+    .best_preset (best_preset),
+    .offsets     (offsets),
+    .step_job    (job_q == JOB_STEP),
+    .mark_valid  ({g_mark[3].valid_q, g_mark[2].valid_q, g_mark[1].valid_q, g_mark[0].valid_q}),
+    .mark_setting('{g_mark[0].setting_q, g_mark[1].setting_q, g_mark[2].setting_q, g_mark[3].setting_q})
 );
