@@ -170,8 +170,57 @@ module tb_climber;
     return $sformatf("%s tap %0d", (command == CMD_INC) ? "inc" : "dec", (code >> 4) & 15);
   endfunction
 
+  // MARKED SETTINGS
+  // A setting is the best preset with the c(+1), c(-1) and c(-2) offsets, 8 bits each.
+  localparam int ROLE_PRESET = 0;
+  localparam int ROLE_STEP = 1;
+  localparam int ROLE_WINDOW = 2;
+  localparam int ROLE_REVERT = 3;
+
+  logic [25:0] expected_marks[$];  // oldest first
+
+  function automatic logic [25:0] setting_key(input int preset, input int offset[4]);
+    return {preset[1:0], offset[TAP_CP1][7:0], offset[TAP_CM1][7:0], offset[TAP_CM2][7:0]};
+  endfunction
+
+  function automatic bit is_marked(input logic [25:0] key);
+    foreach (expected_marks[i]) if (expected_marks[i] == key) return 1;
+    return 0;
+  endfunction
+
+  task automatic add_mark(input logic [25:0] key);
+    expected_marks.push_back(key);
+    if (expected_marks.size() > 4) void'(expected_marks.pop_front());
+  endtask
+
+  function automatic string setting_text(input logic [25:0] key);
+    return $sformatf(
+        "preset %0d c(-2) %0d c(-1) %0d c(+1) %0d",
+        key[25:24],
+        $signed(
+            key[7:0]
+        ),
+        $signed(
+            key[15:8]
+        ),
+        $signed(
+            key[23:16]
+        )
+    );
+  endfunction
+
   // REFERENCE RUN
   int expected_q[$];
+  // Per expected event: its role, the farthest setting of the move in flight, the move's
+  // step, the step number within the move and the pass of the descent.
+  int event_role_q[$];
+  logic [25:0] event_far_q[$];
+  int event_step_q[$];
+  int event_index_q[$];
+  int event_pass_q[$];
+  int expected_rejected;
+  int expected_pass;
+  int expected_final_rejected;
   int expected_best;
   int expected_reason;
   int expected_min;
@@ -179,6 +228,16 @@ module tb_climber;
   int expected_handshakes;
   int expected_offset[4];
   logic [3:0] expected_mask;
+
+  function automatic void push_event(input int code, input int role, input logic [25:0] far,
+                                     input int step, input int index, input int pass);
+    expected_q.push_back(code);
+    event_role_q.push_back(role);
+    event_far_q.push_back(far);
+    event_step_q.push_back(step);
+    event_index_q.push_back(index);
+    event_pass_q.push_back(pass);
+  endfunction
 
   task automatic reference_run(input logic [3:0] mask, input int window_budget,
                                input int handshake_budget);
@@ -201,8 +260,22 @@ module tb_climber;
     int taken;
     int code;
     bit increment;
+    int pass;
+    int pass_rejected;
+    int direction;
+    int reach[4];
+    bit blocked;
+    logic [25:0] far;
 
     expected_q.delete();
+    event_role_q.delete();
+    event_far_q.delete();
+    event_step_q.delete();
+    event_index_q.delete();
+    event_pass_q.delete();
+    expected_rejected = 0;
+    expected_final_rejected = 0;
+    pass = 0;
     used_windows = 0;
     used_handshakes = 0;
     measured = 0;
@@ -214,10 +287,10 @@ module tb_climber;
     // presets
     for (int p = 0; p < 4; p++) begin
       if (mask[p]) continue;
-      expected_q.push_back(event_code(EV_COMMAND, CMD_PRESET, 0, p));
+      push_event(event_code(EV_COMMAND, CMD_PRESET, 0, p), ROLE_PRESET, 0, 0, 0, 0);
       void'(partner_apply(1, CMD_PRESET, 0, p));
       used_handshakes++;
-      expected_q.push_back(event_code(EV_WINDOW, 0, 0, 0));
+      push_event(event_code(EV_WINDOW, 0, 0, 0), ROLE_PRESET, 0, 0, 0, 0);
       used_windows++;
       surface_metric(1, height, figure);
       if (!measured || better(height, figure, best_height, best_fig)) begin
@@ -229,7 +302,7 @@ module tb_climber;
       measured = 1;
     end
     if (measured && (best != last)) begin
-      expected_q.push_back(event_code(EV_COMMAND, CMD_PRESET, 0, best));
+      push_event(event_code(EV_COMMAND, CMD_PRESET, 0, best), ROLE_PRESET, 0, 0, 0, 0);
       void'(partner_apply(1, CMD_PRESET, 0, best));
       used_handshakes++;
     end
@@ -249,6 +322,8 @@ module tb_climber;
     finished = 0;
     while (!finished) begin
       accepted = 0;
+      pass++;
+      pass_rejected = 0;
       foreach (taps[i]) begin
         if (finished) break;
         for (int attempt = 0; attempt < 2; attempt++) begin
@@ -263,16 +338,40 @@ module tb_climber;
             finished = 1;
             break;
           end
+
+          // a move that would request a marked setting is rejected
+          direction = increment ? 1 : -1;
+          blocked   = 0;
+          for (int k = 1; k <= step; k++) begin
+            reach = expected_offset;
+            reach[taps[i]] += k * direction;
+            if (is_marked(setting_key(best, reach))) blocked = 1;
+          end
+          if (blocked) begin
+            expected_rejected++;
+            pass_rejected++;
+            continue;
+          end
+
           taken = 0;
           for (int s = 0; s < step; s++) begin
-            expected_q.push_back(event_code(EV_COMMAND, increment ? CMD_INC : CMD_DEC, taps[i], 0));
+            reach = expected_offset;
+            reach[taps[i]] += (s + 1) * direction;
+            push_event(event_code(EV_COMMAND, increment ? CMD_INC : CMD_DEC, taps[i], 0), ROLE_STEP,
+                       setting_key(best, reach), step, s + 1, pass);
             code = partner_apply(1, increment ? CMD_INC : CMD_DEC, taps[i], 0);
             used_handshakes++;
             if (code != RES_UPDATED) break;
             taken++;
           end
           if (taken == 0) continue;
-          expected_q.push_back(event_code(EV_WINDOW, 0, 0, 0));
+
+          // A step answered at a limit left the partner where it was, so the window and the
+          // reverts carry the setting of the last updated step.
+          reach = expected_offset;
+          reach[taps[i]] += taken * direction;
+          far = setting_key(best, reach);
+          push_event(event_code(EV_WINDOW, 0, 0, 0), ROLE_WINDOW, far, step, 0, pass);
           used_windows++;
           surface_metric(1, height, figure);
           if (better(height, figure, record_height, record_fig)) begin
@@ -284,7 +383,8 @@ module tb_climber;
             break;
           end
           for (int s = 0; s < taken; s++) begin
-            expected_q.push_back(event_code(EV_COMMAND, increment ? CMD_DEC : CMD_INC, taps[i], 0));
+            push_event(event_code(EV_COMMAND, increment ? CMD_DEC : CMD_INC, taps[i], 0),
+                       ROLE_REVERT, far, step, s + 1, pass);
             void'(partner_apply(1, increment ? CMD_DEC : CMD_INC, taps[i], 0));
             used_handshakes++;
           end
@@ -293,6 +393,7 @@ module tb_climber;
       if (!finished && !accepted) begin
         if (step == 1) begin
           expected_reason = HCL_CONVERGED;
+          expected_final_rejected = pass_rejected;
           finished = 1;
         end else begin
           step = step / 2;
@@ -300,6 +401,7 @@ module tb_climber;
       end
     end
 
+    expected_pass = pass;
     expected_best = best;
     expected_min = record_height;
     expected_windows = used_windows;
@@ -470,6 +572,18 @@ module tb_climber;
     else if (preset_window_open) phase_preset = window_preset;
   end
 
+  // A climb event is in progress from the offer of its command until its result, or while
+  // its window runs.
+  bit climb_armed;
+  int climb_event;
+  int climb_skip;
+  bit climb_fired;
+  wire climb_offered = cmd_valid && (observed_q.size() == climb_event);
+  wire climb_started = observed_q.size() == (climb_event + 1);
+  wire climb_running = request_pending || (window_busy && window_current) ||
+      (window_queued && window_queued_current);
+  wire climb_phase = climb_offered || (climb_started && climb_running);
+
   // Lock loss is decided at the falling edge from the phase of the present cycle, so the
   // design samples it in the same phase that the testbench judged.
   always @(negedge clk) begin
@@ -481,6 +595,15 @@ module tb_climber;
         lock_fired = 1;
       end else begin
         lock_skip--;
+      end
+    end
+    if (climb_armed && climb_phase) begin
+      if (climb_skip == 0) begin
+        lock_loss <= 1'b1;
+        climb_armed = 0;
+        climb_fired = 1;
+      end else begin
+        climb_skip--;
       end
     end
   end
@@ -643,7 +766,10 @@ module tb_climber;
   task automatic begin_run(input int window_budget, input int handshake_budget);
     cfg_win_budget = window_budget[7:0];
     cfg_hs_budget  = handshake_budget[9:0];
-    if (expected_mask == 4'hF) expected_mask = 4'h0;
+    if (expected_mask == 4'hF) begin
+      expected_mask = 4'h0;
+      expected_marks.delete();
+    end
     reference_run(expected_mask, window_budget, handshake_budget);
     pulse_start();
   endtask
@@ -654,6 +780,7 @@ module tb_climber;
     @(posedge clk);
     abort <= 1'b0;
     expected_mask = 4'h0;
+    expected_marks.delete();
   endtask
 
   task automatic new_surface(input bit closed);
@@ -727,6 +854,31 @@ module tb_climber;
     end
   endtask
 
+  // The design's marks are compared as a set, because the entry that holds each one is
+  // its own choice.
+  task automatic compare_marks(input string label);
+    logic [3:0] valid;
+    logic [25:0] stored[4];
+    int count;
+    bit found;
+    valid = {
+      dut.g_mark[3].valid_q, dut.g_mark[2].valid_q, dut.g_mark[1].valid_q, dut.g_mark[0].valid_q
+    };
+    stored[0] = dut.g_mark[0].setting_q;
+    stored[1] = dut.g_mark[1].setting_q;
+    stored[2] = dut.g_mark[2].setting_q;
+    stored[3] = dut.g_mark[3].setting_q;
+    count = 0;
+    for (int i = 0; i < 4; i++) if (valid[i]) count++;
+    if (count != expected_marks.size())
+      fail($sformatf("%s: %0d marked settings, expected %0d", label, count, expected_marks.size()));
+    foreach (expected_marks[j]) begin
+      found = 0;
+      for (int i = 0; i < 4; i++) if (valid[i] && (stored[i] == expected_marks[j])) found = 1;
+      if (!found) fail($sformatf("%s: %s not marked", label, setting_text(expected_marks[j])));
+    end
+  endtask
+
   task automatic compare_results(input string label);
     int offset_seen[4];
     checks++;
@@ -745,6 +897,7 @@ module tb_climber;
       fail($sformatf("%s: handshakes %0d, expected %0d", label, handshakes, expected_handshakes));
     if (lock_mask != expected_mask)
       fail($sformatf("%s: lock mask %b, expected %b", label, lock_mask, expected_mask));
+    compare_marks(label);
     for (int t = 0; t < 4; t++) begin
       if ((t != TAP_C0) && (offset_seen[t] != expected_offset[t]))
         fail($sformatf(
@@ -779,7 +932,10 @@ module tb_climber;
     int done_before;
     int length;
     int waited;
-    if (expected_mask == 4'hF) expected_mask = 4'h0;
+    if (expected_mask == 4'hF) begin
+      expected_mask = 4'h0;
+      expected_marks.delete();
+    end
     reference_run(expected_mask, 80, 250);
     length = 0;
     foreach (expected_q[i]) if ((expected_q[i] >> 12) == EV_COMMAND) length++;
@@ -944,6 +1100,86 @@ module tb_climber;
     compare_queue(previous_q, cut_q, 1, {label, " cut"});
   endtask
 
+  // Index of an event of the reference run by role and, where not 0, by the move's step,
+  // the step number within the move and the pass. Returns -1 when there is none.
+  function automatic int pick_event(input int role, input int step, input int index, input int pass,
+                                    input bit first);
+    int candidates[$];
+    foreach (event_role_q[i]) begin
+      if ((event_role_q[i] == role) && ((step == 0) || (event_step_q[i] == step)) &&
+          ((index == 0) || (event_index_q[i] == index)) &&
+          ((pass == 0) || (event_pass_q[i] == pass)))
+        candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    if (first) return candidates[0];
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  function automatic bit step_requests(input logic [25:0] key);
+    foreach (event_role_q[i])
+    if ((event_role_q[i] == ROLE_STEP) && (event_far_q[i] == key)) return 1;
+    return 0;
+  endfunction
+
+  // A lock loss in one climb event of the reference run marks the farthest setting of its
+  // move. The restarted run must then reject every move that would request it.
+  task automatic climb_lock_run(input int role, input int step, input int index,
+                                input bit final_pass, input bit first, input string label,
+                                output bit fired);
+    int cut_q[$];
+    int waited;
+    int chosen;
+    logic [25:0] mark;
+    bit replaced;
+    fired = 0;
+    begin_run(80, 250);
+    chosen = -1;
+    if (!final_pass || (expected_reason == HCL_CONVERGED))
+      chosen = pick_event(role, step, index, final_pass ? expected_pass : 0, first);
+    if (chosen < 0) begin
+      wait_done(label);
+      compare_queue(observed_q, expected_q, 0, label);
+      compare_results(label);
+      return;
+    end
+    mark = event_far_q[chosen];
+    climb_event = chosen;
+    climb_skip = (role == ROLE_WINDOW) ? $urandom_range(2) : $urandom_range(1);
+    climb_fired = 0;
+    climb_armed = 1;
+    waited = 0;
+    while (!climb_fired && !done && (waited < WATCHDOG_CYCLES)) begin
+      @(posedge clk);
+      waited++;
+    end
+    climb_armed = 0;
+    if (!climb_fired) begin
+      fail($sformatf(
+           "%s: event %0d (%s) passed without the lock loss",
+           label,
+           chosen,
+           event_text(
+               expected_q[chosen]
+           )
+           ));
+      return;
+    end
+    fired = 1;
+    replaced = expected_marks.size() == 4;
+    add_mark(mark);
+    if (verbose) $display("%s: event %0d marks %s", label, chosen, setting_text(mark));
+    cut_q = expected_q;
+    cycles(1 + $urandom_range(4));
+    abort_then_start();
+    full_run(80, 250, {label, " restart"});
+    compare_queue(previous_q, cut_q, 1, {label, " cut"});
+    // With the oldest mark gone the restart can take another path.
+    checks++;
+    if (!replaced && (expected_rejected == 0))
+      fail($sformatf("%s: the restart rejected no move", label));
+  endtask
+
   int seed;
   int runs;
   string trajectory_dir;
@@ -951,6 +1187,10 @@ module tb_climber;
   int return_locks;
   logic [3:0] expected_kept;
   bit fired;
+  int placed;
+  int marks_made;
+  logic [25:0] oldest;
+  logic [25:0] cleared;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1114,6 +1354,122 @@ module tb_climber;
       return_locks += fired;
     end
     if (return_locks == 0) fail("no lock loss was placed in a return handshake");
+
+    // CLIMB MARKS
+    // lock loss in the first or second step of a step-2 move
+    placed = 0;
+    for (int r = 0; r < runs; r++) begin
+      new_surface(0);
+      pulse_abort();
+      cycles(5);
+      climb_lock_run(ROLE_STEP, 2, 1 + (r % 2), 0, 0, $sformatf("climb step %0d", r), fired);
+      placed += fired;
+    end
+    if (placed == 0) fail("no lock loss was placed in a step of a step-2 move");
+
+    // lock loss in the window of a move
+    placed = 0;
+    for (int r = 0; r < runs; r++) begin
+      new_surface(r[0]);
+      pulse_abort();
+      cycles(5);
+      climb_lock_run(ROLE_WINDOW, 0, 0, 0, 0, $sformatf("climb window %0d", r), fired);
+      placed += fired;
+    end
+    if (placed == 0) fail("no lock loss was placed in the window of a move");
+
+    // lock loss in a revert
+    placed = 0;
+    for (int r = 0; r < runs; r++) begin
+      new_surface(0);
+      pulse_abort();
+      cycles(5);
+      climb_lock_run(ROLE_REVERT, 0, 0, 0, 0, $sformatf("climb revert %0d", r), fired);
+      placed += fired;
+    end
+    if (placed == 0) fail("no lock loss was placed in a revert");
+
+    // Five lock losses, each in the first step of the descent. The fifth mark replaces the
+    // oldest, which with c(-2) built is the first step of the unmarked run, so the next run
+    // requests it again.
+    new_surface(0);
+    pulse_abort();
+    cycles(5);
+    marks_made = 0;
+    oldest = '0;
+    for (int r = 0; (r < 8) && (marks_made < 5); r++) begin
+      climb_lock_run(ROLE_STEP, 0, 0, 0, 1, $sformatf("climb fifth %0d", r), fired);
+      if (fired && (marks_made == 0)) oldest = expected_marks[0];
+      marks_made += fired;
+    end
+    if (marks_made == 5) begin
+      checks++;
+      if (is_marked(oldest)) fail("climb fifth: the oldest mark was kept");
+      full_run(80, 250, "climb fifth after");
+      if ((CM2_SEARCH == 1) && !step_requests(oldest))
+        fail("climb fifth: the replaced setting is not requested again");
+    end else if (CM2_SEARCH == 1) begin
+      fail($sformatf("climb fifth: %0d marks made, 5 expected", marks_made));
+    end
+
+    // marks cleared by an abort that no start follows (stop or failed)
+    placed = 0;
+    for (int r = 0; r < runs / 2; r++) begin
+      new_surface(0);
+      pulse_abort();
+      cycles(5);
+      climb_lock_run(r[0] ? ROLE_WINDOW : ROLE_STEP, 0, 0, 0, 0, $sformatf("climb stop %0d", r),
+                     fired);
+      if (!fired) continue;
+      placed++;
+      cleared = expected_marks[0];
+      pulse_abort();
+      cycles(4);
+      compare_marks($sformatf("climb stop %0d cleared", r));
+      full_run(80, 250, $sformatf("climb stop %0d after", r));
+      if (!step_requests(cleared))
+        fail($sformatf("climb stop %0d: the cleared setting is not requested again", r));
+    end
+    if (placed == 0) fail("no mark was cleared by a stop");
+
+    // marks cleared by a start that finds all four presets marked
+    new_surface(0);
+    pulse_abort();
+    cycles(5);
+    climb_lock_run(ROLE_WINDOW, 0, 0, 0, 0, "climb full mask", fired);
+    if (!fired) fail("climb full mask: no mark placed");
+    for (int p = 0; p < 4; p++) lock_run(p, 3, $sformatf("climb full mask lock %0d", p));
+    checks++;
+    if (expected_marks.size() != 0) fail("climb full mask: marks expected after the full mask");
+
+    // marks cleared by a receive reset
+    new_surface(0);
+    pulse_abort();
+    cycles(5);
+    climb_lock_run(ROLE_STEP, 0, 0, 0, 0, "climb reset", fired);
+    if (!fired) fail("climb reset: no mark placed");
+    @(posedge clk);
+    rst_n <= 1'b0;
+    cycles(3);
+    rst_n <= 1'b1;
+    cycles(2);
+    expected_mask = 4'h0;
+    expected_marks.delete();
+    compare_marks("climb reset cleared");
+    full_run(80, 250, "climb reset after");
+
+    // A lock loss in a window of the last pass. The restarted run rejects that move, and
+    // unless the mark also blocks an earlier move its last pass has a rejected move and
+    // still ends in convergence. The runs are counted where the reference run says so.
+    placed = 0;
+    for (int r = 0; (r < 4 * runs) && (placed < 3); r++) begin
+      new_surface(0);
+      pulse_abort();
+      cycles(5);
+      climb_lock_run(ROLE_WINDOW, 1, 0, 1, 0, $sformatf("climb converge %0d", r), fired);
+      if (fired && (expected_reason == HCL_CONVERGED) && (expected_final_rejected > 0)) placed++;
+    end
+    if (placed == 0) fail("no converged run with a rejected move in its last pass");
 
     cycles(10);
     if (checks == 0) fail("nothing was checked");
