@@ -14,11 +14,6 @@ Open design issues
   after a lock-caused restart without any good frame would break the
   deadlock, but it changes the protocol and is not built (design review
   R3-2).
-- Only presets are marked as lock-breaking. A coordinate-descent step that
-  reaches a partner setting which breaks our frame lock is taken again after
-  every restart, so training can restart until it fails. The recovery test
-  keeps its blocked setting out of reach of the climb to stay on its subject.
-  Marking the offending tap direction would close this and is not built.
 - With a minimum input delay of 0 the first register behind ``afe_dec``
   misses hold by 19 ps with ideal clocks after synthesis. Hold is repaired in
   layout, which has not been run.
