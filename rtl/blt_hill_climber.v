@@ -364,10 +364,13 @@ module blt_hill_climber #(
 
   wire [MARKS-1:0] mark_hit;
   wire move_blocked = |mark_hit;
-  wire move_issue = running & (state_q == ST_SCREEN) & ~move_blocked;
-  wire step_job_result = result_ok & (job_q == JOB_STEP);
-  wire step_follows = step_job_result & result_updated & ~taken_next_full;
-  wire step_refused = step_job_result & ~result_updated;
+
+  // Start and abort are left out of these terms to keep the start port off the adder. A
+  // stale farthest setting is never used, because every move sets it before it is in flight.
+  wire move_issue = (state_q == ST_SCREEN) & ~move_blocked;
+  wire step_job_result = (state_q == ST_RESULT) & res_valid & (job_q == JOB_STEP);
+  wire step_follows = step_job_result & (res_code == RES_UPDATED) & ~taken_next_full;
+  wire step_refused = step_job_result & (res_code != RES_UPDATED);
 
   // A step refused at a limit leaves the partner where it was, so the farthest setting
   // falls back by one.
@@ -414,7 +417,7 @@ module blt_hill_climber #(
     end
   end
 
-  // The comparison runs in ST_BUDGET into the _s1 registers and is judged in ST_SCREEN.
+  // The comparison is loaded into the _s1 registers in ST_BUDGET and judged in ST_SCREEN.
   wire [OFFSET_W-1:0] step_wide = {{(OFFSET_W - STEP_W) {1'b0}}, step_q};
 
   genvar mark;
@@ -461,7 +464,7 @@ module blt_hill_climber #(
         if (!rst_n) begin
           match_s1    <= 1'b0;
           distance_s1 <= {OFFSET_W{1'b0}};
-        end else begin
+        end else if (state_q == ST_BUDGET) begin
           match_s1    <= valid_q & same_others;
           distance_s1 <= increment_q ? (entry_tap - tap_offset) : (tap_offset - entry_tap);
         end
