@@ -39,6 +39,7 @@ module blt_req_engine (
   localparam integer COUNT_W = 8;
   localparam integer RETRY_W = 4;
   localparam [7:0] STS_ALL_NOT_UPD = 8'h00;
+  localparam [TIMER_W-1:0] TIMER_LAST = 1;
 
   // STATE
   reg [REQ_STATE_W-1:0] state_q;
@@ -92,7 +93,7 @@ module blt_req_engine (
   // WAITS AND TIMER
   wire waiting = (state_q == REQ_ST_SEND) || (state_q == REQ_ST_HOLD) ||
       ((state_q == REQ_ST_INIT) && (count_q == {COUNT_W{1'b0}}));
-  wire timer_expired = waiting && slot_tick && (timer_q == {TIMER_W{1'b0}});
+  wire timer_expired = waiting && slot_tick && (timer_q == TIMER_LAST);
   wire retry_left = (retries_q < cfg_req_retries);
   wire accept = cmd_valid && cmd_ready;
   // RECOVERY PRESET
@@ -117,8 +118,8 @@ module blt_req_engine (
   // A zero slot count acts as one slot.
   wire [COUNT_W-1:0] blind_slots = (cfg_blind_slots == {COUNT_W{1'b0}}) ? {{(COUNT_W - 1) {1'b0}}, 1'b1} :
       cfg_blind_slots;
-  wire [TIMER_W-1:0] timer_load = (cfg_req_timeout == {TIMER_W{1'b0}}) ? {TIMER_W{1'b0}} :
-      cfg_req_timeout - {{(TIMER_W - 1) {1'b0}}, 1'b1};
+  // The timer ends at 1, not 0, so it loads the timeout without a subtraction.
+  wire [TIMER_W-1:0] timer_load = (cfg_req_timeout == {TIMER_W{1'b0}}) ? TIMER_LAST : cfg_req_timeout;
 
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
@@ -126,7 +127,6 @@ module blt_req_engine (
       state_q        <= REQ_ST_IDLE;
       count_q        <= {COUNT_W{1'b0}};
       blind_preset_q <= 1'b0;
-      timer_q        <= {TIMER_W{1'b0}};
       retries_q      <= {RETRY_W{1'b0}};
       type_q         <= CMD_INC;
       tap_q          <= 2'd0;
@@ -159,7 +159,6 @@ module blt_req_engine (
         busy_q     <= 1'b0;
         pending_q  <= 1'b0;
         software_q <= 1'b0;
-        timer_q    <= timer_load;
         retries_q  <= {RETRY_W{1'b0}};
         if (go_idle) begin
           state_q        <= REQ_ST_IDLE;
@@ -179,16 +178,13 @@ module blt_req_engine (
           init_done_q    <= 1'b0;
         end
       end else begin
-        // TIMER
+        // RETRIES
         if (timer_expired) begin
           timeout_q <= 1'b1;
           if (retry_left) begin
             retry_q   <= 1'b1;
             retries_q <= retries_q + 1'b1;
-            timer_q   <= timer_load;
           end
-        end else if (waiting && slot_tick) begin
-          timer_q <= timer_q - 1'b1;
         end
 
         case (state_q)
@@ -201,7 +197,6 @@ module blt_req_engine (
               pidx_q     <= cmd_preset;
               result_q   <= RES_NONE;
               retries_q  <= {RETRY_W{1'b0}};
-              timer_q    <= timer_load;
               if (init_done_q) begin
                 state_q <= REQ_ST_SEND;
               end else begin
@@ -236,13 +231,11 @@ module blt_req_engine (
               if (slot_tick) begin
                 count_q <= count_q - 1'b1;
                 if (count_q == {{(COUNT_W - 1) {1'b0}}, 1'b1}) begin
-                  timer_q   <= timer_load;
                   retries_q <= {RETRY_W{1'b0}};
                 end
               end
             end else if (frame_good && all_not_updated) begin
               init_done_q <= 1'b1;
-              timer_q     <= timer_load;
               retries_q   <= {RETRY_W{1'b0}};
               if (pending_q) begin
                 pending_q <= 1'b0;
@@ -272,7 +265,6 @@ module blt_req_engine (
               pidx_q     <= cmd_preset;
               result_q   <= RES_NONE;
               retries_q  <= {RETRY_W{1'b0}};
-              timer_q    <= timer_load;
               state_q    <= REQ_ST_SEND;
             end
           end
@@ -280,7 +272,6 @@ module blt_req_engine (
           REQ_ST_SEND: begin
             if (frame_good && answered) begin
               result_q  <= answer_code;
-              timer_q   <= timer_load;
               retries_q <= {RETRY_W{1'b0}};
               state_q   <= REQ_ST_HOLD;
             end else if (timer_expired && !retry_left) begin
@@ -318,6 +309,24 @@ module blt_req_engine (
           end
         endcase
       end
+    end
+  end
+
+  // TIMER
+  // Every wait starts from the same count, so the reloads are gathered here to
+  // keep the status decode off the long path through the state machine.
+  wire timer_reload = control || accept || (timer_expired && retry_left) ||
+      ((state_q == REQ_ST_INIT) && (count_q == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && slot_tick) ||
+      ((state_q == REQ_ST_INIT) && (count_q == {COUNT_W{1'b0}}) && frame_good && all_not_updated) ||
+      ((state_q == REQ_ST_SEND) && frame_good && answered);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_q <= TIMER_LAST;
+    end else if (timer_reload) begin
+      timer_q <= timer_load;
+    end else if (waiting && slot_tick && !timer_expired) begin
+      timer_q <= timer_q - 1'b1;
     end
   end
 
