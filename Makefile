@@ -75,9 +75,12 @@ elab-%:
 	$(call elab_lint,rtl/blt_$*.f,$(BUILD)/elab/$*.log)
 
 # SYNTHESIS
-synth:
-	$(call synth_run,blt_top,rtl/blt_rtl.f,syn/blt_top.sdc,$(SYNTH_DIR))
+synth: synth-top
 	$(call synth_run,$(SYNTH_UNITS),rtl/blt_rtl.f,syn/blt_unit.sdc,$(SYNTH_DIR)/units)
+
+.PHONY: synth-top
+synth-top:
+	$(call synth_run,blt_top,rtl/blt_rtl.f,syn/blt_top_prelayout.sdc,$(SYNTH_DIR))
 
 # MUTANTS (deliberate test bugs, each on its own copy of the RTL)
 .PHONY: mutants

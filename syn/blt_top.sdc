@@ -7,10 +7,16 @@ set io_min 0.0
 create_clock -name rx_clk -period $clock_period [get_ports rx_clk]
 create_clock -name tx_clk -period $clock_period [get_ports tx_clk]
 
-# The clocks are independent (up to 200 ppm apart). The only crossings are the
-# toggle-qualified bundle and the bit synchronizers, whose data is stable for
-# at least two capture cycles by design, so no path between them is timed.
-set_clock_groups -asynchronous -group [get_clocks rx_clk] -group [get_clocks tx_clk]
+# CLOCK CROSSINGS
+# The clocks are independent (up to 200 ppm apart), so a hold check between
+# them has no meaning. The crossings are the toggle-qualified bundle, the bit
+# synchronizers and the receive-reset level, and the bundle spacing argument
+# needs each of them to arrive within one receive period. A maximum delay
+# without clock latency stands in for the cut a clock group would make.
+set_false_path -hold -from [get_clocks rx_clk] -to [get_clocks tx_clk]
+set_false_path -hold -from [get_clocks tx_clk] -to [get_clocks rx_clk]
+set_max_delay -ignore_clock_latency $clock_period -from [get_clocks rx_clk] -to [get_clocks tx_clk]
+set_max_delay -ignore_clock_latency $clock_period -from [get_clocks tx_clk] -to [get_clocks rx_clk]
 
 # RECEIVE PORTS
 set rx_inputs [get_ports {afe_dec[*] afe_err[*] psel penable pwrite paddr[*] pwdata[*]}]
@@ -44,12 +50,9 @@ set_false_path -from [get_ports afe_cdr_lock]
 set_false_path -from [get_ports pcs_link_fault]
 
 # Resets assert asynchronously and are released by their reset synchronizers.
-set_false_path -from [get_ports rx_rst_n]
-set_false_path -from [get_ports tx_rst_n]
+# The receive reset also enters the transmit domain as a level, which keeps
+# the crossing delay above.
+set_false_path -from [get_ports {rx_rst_n tx_rst_n}] -to [all_registers -async_pins]
 
 # The test enable is static in mission mode and only holds the clock gates open.
 set_false_path -from [get_ports test_en]
-
-# RESET PINS
-# Resets are unbuffered until placement, so only data pins are timed before it.
-set_false_path -to [all_registers -async_pins]
