@@ -55,7 +55,7 @@ if {$top eq "blt_top"} {
 read_rtl {*}$read_options {*}$sources
 set_design_rules -same_polarity
 read_sdc $sdc_file
-synthesize
+synthesize -stages $out_dir/$top.stages
 
 write_netlist $out_dir/$top.v
 
