@@ -82,6 +82,38 @@ synth: synth-top
 synth-top:
 	$(call synth_run,blt_top,rtl/blt_rtl.f,syn/blt_top_prelayout.sdc,$(SYNTH_DIR))
 
+# PLACE AND ROUTE (outside CI)
+.PHONY: pnr pnr-flow pnr-report pnr-eq pnr-gate
+GATE_DIR = $(PNR_DIR)/gate
+
+pnr: pnr-flow pnr-report pnr-eq pnr-gate
+
+pnr-flow: synth-top
+	rm -rf $(addprefix $(PNR_DIR)/,logs objects reports results)
+	@mkdir -p $(PNR_DIR)
+	@start=$$(date +%s); \
+	  $(call pnr_flow,finish) > $(PNR_DIR)/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }; \
+	  echo "layout wall $$(( $$(date +%s) - start )) s"
+	$(pnr_sdc_check)
+
+pnr-report:
+	$(PYTHON) pnr/report.py $(PNR_REPORTS) $(PNR_LOGS)
+
+pnr-eq:
+	$(call eq_run,$(PNR_ROUTED),$(PNR_DIR)/eq)
+
+# Both netlists under the handshake test and the unknown-start reset test.
+# The netlist top is renamed so that the wrapper can take the RTL top's name.
+pnr-gate:
+	@mkdir -p $(GATE_DIR)
+	sed -E 's/^module blt_top ?\(/module blt_top_netlist (/' $(PNR_NETLIST) > $(GATE_DIR)/synth.v
+	sed -E 's/^module blt_top ?\(/module blt_top_netlist (/' $(PNR_ROUTED) > $(GATE_DIR)/routed.v
+	grep -q "^module blt_top_netlist" $(GATE_DIR)/synth.v && grep -q "^module blt_top_netlist" $(GATE_DIR)/routed.v
+	$(call gate_sim,dv/gate/tb_gate.f,$(GATE_DIR)/synth.v,tb,$(GATE_DIR)/hs_presets_synth.log,--seed 14 +TEST=hs_case +CASE=presets)
+	$(call gate_sim,dv/gate/tb_gate.f,$(GATE_DIR)/routed.v,tb,$(GATE_DIR)/hs_presets_routed.log,--seed 14 +TEST=hs_case +CASE=presets)
+	$(call gate_sim,dv/gate/tb_xreset.f,$(GATE_DIR)/synth.v,tb_xreset,$(GATE_DIR)/xreset_synth.log,--seed 1)
+	$(call gate_sim,dv/gate/tb_xreset.f,$(GATE_DIR)/routed.v,tb_xreset,$(GATE_DIR)/xreset_routed.log,--seed 1)
+
 # MUTANTS (deliberate test bugs, each on its own copy of the RTL)
 .PHONY: mutants
 mutants:

@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CLOCKS = ("rx_clk", "tx_clk")
+CHECKS = ("setup", "hold")
+
+
+def fail(message):
+    print("sign-off: " + message)
+    sys.exit(1)
+
+
+def read(path):
+    if not path.is_file():
+        fail("missing report %s" % path)
+    return path.read_text()
+
+
+def signoff_figures(text):
+    figures = {}
+    slacks = {}
+    for number, line in enumerate(text.splitlines(), 1):
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "slack" and len(words) == 5:
+            try:
+                slacks[tuple(words[1:4])] = float(words[4])
+            except ValueError:
+                fail("no slack for %s on line %d" % (" ".join(words[1:4]), number))
+        elif words[0] in ("cells", "area_um2", "core_um2", "utilization_pct", "unrouted_nets") and len(words) == 2:
+            try:
+                figures[words[0]] = float(words[1])
+            except ValueError:
+                fail("unparsed line %d: %s" % (number, line))
+        else:
+            fail("unparsed line %d: %s" % (number, line))
+    for name in ("cells", "area_um2", "core_um2", "utilization_pct", "unrouted_nets"):
+        if name not in figures:
+            fail("no %s in the sign-off report" % name)
+    for corner in CORNERS:
+        for clock in CLOCKS:
+            for check in CHECKS:
+                if (corner, clock, check) not in slacks:
+                    fail("no %s slack for %s at %s" % (check, clock, corner))
+    return figures, slacks
+
+
+# The router's DRC report lists one entry per violation, and its log ends with
+# the count of the last iteration. Both must be there and agree.
+def router_violations(drc_text, log_text):
+    listed = sum(1 for line in drc_text.splitlines() if line.startswith("violation type"))
+    counts = re.findall(r"Number of violations = (\d+)", log_text)
+    if not counts:
+        fail("no violation count in the detailed-route log")
+    if int(counts[-1]) != listed:
+        fail("the router log counts %s violations, its report lists %d" % (counts[-1], listed))
+    return listed
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: report.py REPORTS_DIR LOGS_DIR")
+    reports = Path(sys.argv[1])
+    logs = Path(sys.argv[2])
+
+    figures, slacks = signoff_figures(read(reports / "6_signoff.rpt"))
+    violations = router_violations(read(reports / "5_route_drc.rpt"), read(logs / "5_2_route.log"))
+
+    print("cells            %d" % figures["cells"])
+    print("area             %.1f um2 (core %.1f um2)" % (figures["area_um2"], figures["core_um2"]))
+    print("utilization      %.1f%%" % figures["utilization_pct"])
+    print("corner  clock    setup ps   hold ps")
+    for corner in CORNERS:
+        for clock in CLOCKS:
+            print("%-7s %-8s %8.1f  %8.1f" % (corner, clock, slacks[(corner, clock, "setup")],
+                                             slacks[(corner, clock, "hold")]))
+    print("DRC violations   %d" % violations)
+    print("unrouted nets    %d" % figures["unrouted_nets"])
+
+    misses = ["%s %s at %s %.1f ps" % (check, clock, corner, slack)
+              for (corner, clock, check), slack in sorted(slacks.items()) if slack < 0]
+    if violations:
+        misses.append("%d DRC violations" % violations)
+    if figures["unrouted_nets"]:
+        misses.append("%d unrouted nets" % figures["unrouted_nets"])
+    if misses:
+        fail("missed: " + ", ".join(misses))
+    print("sign-off: pass")
+
+
+if __name__ == "__main__":
+    main()
