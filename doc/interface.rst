@@ -461,6 +461,12 @@ A transmit-ready flag (0 in transmit reset, 1 after) and ``tx_mission`` cross
 back through bit synchronizers. After either domain leaves reset the receive
 side launches the whole bundle again at its next slot.
 
+Every path from one domain into the other (bundle, toggle, receive-reset
+level and the two bit synchronizers) has at most one receive period (2,108 ps)
+of delay, clock latency not counted. The bundle has then settled before the
+capture, which comes at least two transmit cycles after the toggle is first
+sampled, and it holds until the next launch 12 cycles later.
+
 Reset of one domain
 -------------------
 

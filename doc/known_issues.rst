@@ -19,14 +19,21 @@ Open design issues
   every restart, so training can restart until it fails. The recovery test
   keeps its blocked setting out of reach of the climb to stay on its subject.
   Marking the offending tap direction would close this and is not built.
-- With a minimum input delay of 0 the first register behind ``afe_dec``
-  misses hold by 19 ps with ideal clocks after synthesis. Hold is repaired in
-  layout, which has not been run.
+- Hold repair in layout adds 4,092 buffers (14% of the cell area), about
+  70% of them behind the input ports. The minimum input delay of 0 is taken
+  from the ideal clock edge, while the registers behind the ports see the
+  clock about 100 ps later through the clock tree. A port budget that names
+  the clock latency of the receiving side would save most of them.
 
 Checks not yet run
 ------------------
 
-- ``make pnr`` (place and route at both corners), the equivalence check of
-  the routed netlist, and the gate-level test from an unknown start state.
-  These are release checks and have not been run.
+- The equivalence check of the routed netlist runs with both clocks, so it
+  does not look for pulses on clocks and resets or at the domain crossings.
+  The crossings are covered by their timing constraints and the simulations.
+- Only the router's own DRC runs in ``make pnr``. The stock flow's KLayout
+  DRC and its LVS have not been run on the layout.
+- The netlists run one top-level test (``hs_case`` with the presets) and the
+  reset test from an unknown state, without timing. No gate-level simulation
+  with delays has been run.
 - Line and branch coverage and the formal proofs are not part of CI yet.
