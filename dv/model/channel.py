@@ -1,4 +1,3 @@
-import math
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -103,8 +102,7 @@ def check(channel):
 
 
 def noise_sigma(noise_mul):
-    # Irwin-Hall sum of eight bytes, standard deviation sqrt(8 * (256^2 - 1) / 12)
-    return math.sqrt(8 * (256 * 256 - 1) / 12) * noise_mul / 256
+    return float(noise_mul)
 
 
 # GENERATED CHANNEL SET
@@ -177,10 +175,10 @@ def _ctle(f, peaking_db):
     return response(np.sqrt(low * high))
 
 
-def _pulse(loss_db, peaking_db):
+def _pulse(loss_db, peaking_db, skin_share=SKIN_SHARE):
     f, n = _frequencies()
     x = f / NYQUIST
-    loss = loss_db * (SKIN_SHARE * np.sqrt(x) + (1 - SKIN_SHARE) * x)
+    loss = loss_db * (skin_share * np.sqrt(x) + (1 - skin_share) * x)
     spectrum = _minimum_phase(10 ** (-loss / 20), n) * _ctle(f, peaking_db)
     hold = np.sinc(f / BAUD) * np.exp(-1j * np.pi * f / BAUD)
     return np.fft.irfft(spectrum * hold, n)
@@ -210,14 +208,76 @@ def receive_ffe(taps, pre, length):
     return np.concatenate([[1.0], rest])
 
 
+@dataclass
+class Build:
+    name: str
+    loss_db: float
+    skin_share: float
+    peaking_db: float
+    reflection: float
+    delay: int
+    xtalk_phase_ui: float
+    xtalk_offset: int
+
+
+def build_a(index):
+    reflection, delay = echo(index)
+    return Build(f"ch{index + 1:02d}", nyquist_loss(index), SKIN_SHARE, PEAKING_DB[index], reflection, delay,
+                 XTALK_PHASE_UI, (7919 * (index + 1)) % 32767)
+
+
+# SECOND CHANNEL SET
+
+SET_B_SEED = 2027
+SET_B_PEAKING_DB = range(6, 21)
+
+
+def build_b(index, peaking_db=None):
+    """Channel index of the second set, drawn from its seed over the same loss span.
+
+    Without peaking_db the CTLE peaking is chosen as for the first set, by the statistical eye."""
+    losses = np.random.default_rng(SET_B_SEED).uniform(LOSS_FIRST_DB, LOSS_LAST_DB, CHANNELS - 2)
+    losses = np.sort(np.concatenate([[LOSS_FIRST_DB, LOSS_LAST_DB], losses]))
+    rng = np.random.default_rng([SET_B_SEED, index])
+    skin = round(float(rng.uniform(0.2, 0.4)), 3)
+    reflection, delay = 0.0, 0
+    if rng.uniform() < 1 / 3:
+        reflection, delay = round(float(rng.uniform(0.02, 0.04)), 3), int(rng.integers(10, 21))
+    phase = round(float(rng.uniform(0.2, 0.6)), 2)
+    offset = int(rng.integers(0, 32767))
+    build = Build(f"chb{index + 1:02d}", round(float(losses[index]), 2), skin, 0, reflection, delay, phase, offset)
+    build.peaking_db = choose_peaking(build) if peaking_db is None else peaking_db
+    return build
+
+
+def choose_peaking(build):
+    """Lowest CTLE peaking whose best statistical eye over a coarse grid of partner settings is the highest."""
+    from . import climb, eye, grid
+
+    settings = [s for c0 in sorted({p[2] for p in climb.PRESETS}) for s in grid.legal_settings(c0)
+                if s[0] % 4 == 0 and s[1] % 4 == 0 and s[3] % 4 == 0]
+    best = None
+    for peaking in SET_B_PEAKING_DB:
+        build.peaking_db = peaking
+        minimum, _ = grid.evaluate(eye.Statistics(make(build)), settings, 10)
+        if best is None or minimum.max() > best[0]:
+            best = (int(minimum.max()), peaking)
+    return best[1]
+
+
 def generate(index, peaking_db=None, receive_taps=None):
-    loss_db = nyquist_loss(index)
-    if peaking_db is None:
-        peaking_db = PEAKING_DB[index]
+    build = build_a(index)
+    if peaking_db is not None:
+        build.peaking_db = peaking_db
+    return make(build, receive_taps)
+
+
+def make(build, receive_taps=None):
     if receive_taps is None:
         receive_taps = RECEIVE_TAPS
-    wave = _pulse(loss_db, peaking_db)
-    reflection, delay = echo(index)
+    loss_db, peaking_db = build.loss_db, build.peaking_db
+    wave = _pulse(loss_db, peaking_db, build.skin_share)
+    reflection, delay = build.reflection, build.delay
     if reflection:
         wave = wave + reflection * np.roll(wave, delay * OVERSAMPLE)
     peak = int(np.argmax(wave))
@@ -233,9 +293,9 @@ def generate(index, peaking_db=None, receive_taps=None):
     pulse = taps[first:last + 1]
 
     # crosstalk: far-end coupling of an aggressor through half the loss, a differentiating path
-    aggressor = _pulse(loss_db / 2, peaking_db)
+    aggressor = _pulse(loss_db / 2, peaking_db, build.skin_share)
     coupled = np.diff(aggressor, prepend=aggressor[0])
-    start = int(np.argmax(np.abs(coupled))) - 2 * OVERSAMPLE + int(XTALK_PHASE_UI * OVERSAMPLE)
+    start = int(np.argmax(np.abs(coupled))) - 2 * OVERSAMPLE + int(build.xtalk_phase_ui * OVERSAMPLE)
     raw = np.array([coupled[start + j * OVERSAMPLE] for j in range(24)])
     raw = raw[:max(i for i, v in enumerate(raw) if abs(v) >= 0.02 * np.abs(raw).max()) + 1]
     rms = np.sqrt(5 * np.sum(raw ** 2))
@@ -245,17 +305,18 @@ def generate(index, peaking_db=None, receive_taps=None):
 
     noise_mul = int(round(sigma / noise_sigma(1)))
     notes = [
-        f"loss at Nyquist {loss_db:.2f} dB, skin share {SKIN_SHARE}, receive CTLE peaking {peaking_db:.1f} dB",
+        f"loss at Nyquist {loss_db:.2f} dB, skin share {build.skin_share}, receive CTLE peaking {peaking_db:.1f} dB",
         "receive FFE " + " ".join(f"{r:.4f}" for r in equalizer),
         f"reflection {reflection} at {delay} UI" if reflection else "no reflection",
-        f"crosstalk rms {XTALK_CODES} codes, noise {noise_sigma(noise_mul) / DAC_STEP:.3f} codes rms, pulse peak {MAIN_TAP}",
+        f"crosstalk rms {XTALK_CODES} codes at {build.xtalk_phase_ui} UI, noise {noise_sigma(noise_mul) / DAC_STEP:.3f}"
+        f" codes rms (Gaussian), pulse peak {MAIN_TAP}",
     ]
     return Channel(
-        name=f"ch{index + 1:02d}",
+        name=build.name,
         pulse_pre=PULSE_PRE - first,
         pulse=pulse,
         xtalk=xtalk,
         noise_mul=noise_mul,
-        xtalk_offset=(7919 * (index + 1)) % 32767,
+        xtalk_offset=build.xtalk_offset,
         notes=notes,
     )

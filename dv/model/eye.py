@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import frontend
 from .channel import DAC_STEP, LANES
 
 CODE_MIN = -64
@@ -146,12 +147,19 @@ class Statistics:
         mul = self.channel.noise_mul
         if mul == 0:
             return np.ones(len(self.omega), dtype=complex)
-        byte = np.ones(256) / 256
-        pmf = byte
-        for _ in range(7):
-            pmf = np.convolve(pmf, byte)
-        values = ((np.arange(len(pmf)) - 1020) * mul) >> 8
-        return (pmf[None, :] * np.exp(1j * np.outer(self.omega, values))).sum(axis=1)
+
+        # every table segment spreads its probability evenly between its two knots
+        scale = mul / (1 << frontend.NOISE_SCALE_BITS)
+        knots = frontend.NOISE_KNOTS.reshape(frontend.NOISE_OCTAVES, frontend.NOISE_STEPS + 1) * scale
+        octave = np.arange(frontend.NOISE_OCTAVES)[:, None]
+        weight = np.broadcast_to(2.0 ** -(octave + 1) / frontend.NOISE_STEPS, knots[:, 1:].shape).reshape(-1)
+        centre = ((knots[:, 1:] + knots[:, :-1]) / 2).reshape(-1)
+        half = (np.abs(knots[:, 1:] - knots[:, :-1]) / 2).reshape(-1)
+        phase = np.outer(self.omega, centre)
+        spread = np.sinc(np.outer(self.omega, half) / np.pi)
+        cf = (np.cos(phase) * spread) @ weight
+        cf += 2.0 ** -frontend.NOISE_OCTAVES * np.cos(self.omega * knots[-1, 0])
+        return cf.astype(complex)
 
     def residual_cdf(self, coefs):
         """Main cursors and CDF tables (settings, bins + 1) of ISI, crosstalk and noise."""

@@ -1,3 +1,6 @@
+import re
+from pathlib import Path
+
 import numpy as np
 
 from .channel import DAC_STEP, LANES
@@ -20,16 +23,53 @@ def _prbs15():
 PRBS15 = _prbs15()
 
 
-def noise(seed, index, noise_mul):
+def _noise_table():
+    # the SystemVerilog include is the one copy of the table
+    text = (Path(__file__).resolve().parents[2] / "dv" / "tb" / "blt_noise_table.svh").read_text()
+    values = {name: int(value) for name, value in re.findall(r"localparam int (NOISE_\w+) = (\d+);", text)}
+    knots = np.array([int(v) for v in re.findall(r"-?\d+", text[text.index("'{"):])], dtype=np.int64)
+    octaves, steps = values["NOISE_OCTAVES"], values["NOISE_STEPS"]
+    assert len(knots) == octaves * (steps + 1)
+    return octaves, steps, values["NOISE_FRACTION_BITS"], values["NOISE_SCALE_BITS"], knots
+
+
+NOISE_OCTAVES, NOISE_STEPS, NOISE_FRACTION_BITS, NOISE_SCALE_BITS, NOISE_KNOTS = _noise_table()
+
+
+def uniform64(seed, index):
     index = np.asarray(index, dtype=np.uint64)
     z = np.uint64(seed & 0xFFFFFFFFFFFFFFFF) + (index + np.uint64(1)) * GAMMA
     z = (z ^ (z >> np.uint64(30))) * MIX1
     z = (z ^ (z >> np.uint64(27))) * MIX2
-    z = z ^ (z >> np.uint64(31))
-    total = np.zeros(z.shape, dtype=np.int64)
-    for b in range(8):
-        total += ((z >> np.uint64(8 * b)) & np.uint64(0xFF)).astype(np.int64)
-    return ((total - 1020) * int(noise_mul)) >> 8
+    return z ^ (z >> np.uint64(31))
+
+
+def gaussian(z):
+    """Signed standard normal value of a 64-bit uniform, in 1/4096 of a standard deviation."""
+    z = np.asarray(z, dtype=np.uint64)
+    sign = (z >> np.uint64(63)).astype(bool)
+    tail = z & np.uint64((1 << 63) - 1)
+    octave = np.zeros(tail.shape, dtype=np.int64)
+    for e in range(NOISE_OCTAVES):
+        octave += (tail < np.uint64(1 << (62 - e))).astype(np.int64)
+    capped = octave == NOISE_OCTAVES
+    octave = np.minimum(octave, NOISE_OCTAVES - 1)
+    field_bits = NOISE_FRACTION_BITS + NOISE_STEPS.bit_length() - 1
+    shift = (62 - field_bits - octave).astype(np.uint64)
+    field = ((tail >> shift) & np.uint64((1 << field_bits) - 1)).astype(np.int64)
+    step = field >> NOISE_FRACTION_BITS
+    fraction = field & ((1 << NOISE_FRACTION_BITS) - 1)
+    base = octave * (NOISE_STEPS + 1) + step
+    low, high = NOISE_KNOTS[base], NOISE_KNOTS[base + 1]
+    value = (low * ((1 << NOISE_FRACTION_BITS) - fraction) + high * fraction) >> NOISE_FRACTION_BITS
+    value = np.where(capped, NOISE_KNOTS[(NOISE_OCTAVES - 1) * (NOISE_STEPS + 1)], value)
+    return np.where(sign, -value, value)
+
+
+def noise(seed, index, noise_mul):
+    g = gaussian(uniform64(seed, index))
+    half = 1 << (NOISE_SCALE_BITS - 1)
+    return (g * int(noise_mul) + half) >> NOISE_SCALE_BITS
 
 
 def aggressor(index, offset):

@@ -21,8 +21,18 @@ CLIMB_START = 2000          # row of the first climb window in the model's own t
 HANDSHAKE_ROWS = 108        # nine frame slots per handshake
 
 
-def channel_path(name):
-    return CASES / "channels" / f"{name}.txt"
+SETS = {"a": "channels", "b": "channels_b"}
+SET_FILES = {"a": "", "b": "_b"}
+
+
+def channel_path(name, which="a"):
+    return CASES / SETS[which] / f"{name}.txt"
+
+
+def make_channel(index, which="a"):
+    if which == "a":
+        return channel.generate(index)
+    return channel.make(channel.build_b(index))
 
 
 def bit_exact_measure(chan, seed, n=N_TARGET, start=CLIMB_START):
@@ -76,20 +86,21 @@ def trajectory_lines(result):
     return lines
 
 
-def study(index, presets=climb.PRESETS, bit_exact=True, seed=None):
+def study(index, presets=climb.PRESETS, bit_exact=True, seed=None, which="a"):
     seed = NOISE_SEED if seed is None else seed
-    chan = channel.generate(index)
+    chan = make_channel(index, which)
     stats = eye.Statistics(chan)
     best, table = grid.optimum(stats, N_TARGET, presets)
     per_c0 = {c0: int(t[1].max()) for c0, t in table.items()}
     stat_result = climb.climb(lambda coef: stats.window(coef, N_TARGET), presets)
-    out = {"channel": chan, "grid": best, "per_c0": per_c0, "stat": stat_result,
+    out = {"which": which, "channel": chan, "grid": best, "per_c0": per_c0, "stat": stat_result,
            "stat_final": stats.window(stat_result.coef, N_TARGET).minimum}
     if bit_exact:
         result = climb.climb(bit_exact_measure(chan, seed), presets)
         out["exact"] = result
         out["exact_final"] = stats.window(result.coef, N_TARGET).minimum
-        out["eye"] = eye_cases(chan)
+        if which == "a":
+            out["eye"] = eye_cases(chan)
     return out
 
 
@@ -119,12 +130,16 @@ def main():
     parser.add_argument("--channels", type=int, nargs="*", default=list(range(channel.CHANNELS)))
     parser.add_argument("--presets", help="trial preset table 'cm2,cm1,c0,cp1;...', printed only")
     parser.add_argument("--seed", type=int, default=NOISE_SEED, help="noise seed of a trial")
+    parser.add_argument("--set", choices=("a", "b", "both"), default="both",
+                        help="first channel set, the second one kept out of preset choice, or both")
     args = parser.parse_args()
 
+    chosen = ("a", "b") if args.set == "both" else (args.set,)
     if args.presets:
         presets = tuple(tuple(int(v) for v in p.split(",")) for p in args.presets.split(";"))
         with Pool(args.jobs) as pool:
-            results = pool.starmap(study, [(i, presets, True, args.seed) for i in args.channels])
+            results = pool.starmap(study, [(i, presets, True, args.seed, which) for which in chosen
+                                           for i in args.channels])
         for r in results:
             metric, setting = r["grid"]
             e = r["exact"]
@@ -133,28 +148,34 @@ def main():
                   f" h {e.handshakes} {e.reason}")
         return
 
-    for sub in ("channels", "eye", "climb"):
+    for sub in list(SETS.values()) + ["eye", "climb"]:
         (CASES / sub).mkdir(parents=True, exist_ok=True)
     begin = time.time()
     with Pool(args.jobs) as pool:
-        results = pool.map(study, args.channels)
-    for r in results:
-        chan = r["channel"]
-        channel.check(chan)
-        channel.write(chan, channel_path(chan.name))
-        (CASES / "eye" / f"{chan.name}.txt").write_text("\n".join(r["eye"]) + "\n")
-        (CASES / "climb" / f"{chan.name}_trajectory.txt").write_text("\n".join(trajectory_lines(r["exact"])) + "\n")
-        metric, setting = r["grid"]
-        print(f"{chan.name} grid {metric[0]} {setting} per c0 {r['per_c0']} | stat climb {r['stat'].metric[0]}"
-              f" final {r['stat_final']} w {r['stat'].windows} h {r['stat'].handshakes} {r['stat'].reason} | exact"
-              f" {r['exact'].metric[0]} final {r['exact_final']} {r['exact'].coef} w {r['exact'].windows}"
-              f" h {r['exact'].handshakes} {r['exact'].reason}")
-    if len(args.channels) == channel.CHANNELS:
-        (CASES / "climb" / "report.txt").write_text("\n".join(report_lines(results)) + "\n")
-        grid_lines = [HEADER, "# channel minimum closed cm2 cm1 c0 cp1"]
-        grid_lines += [f"{r['channel'].name} {r['grid'][0][0]} {r['grid'][0][1]} {' '.join(map(str, r['grid'][1]))}"
-                       for r in results]
-        (CASES / "climb" / "grid.txt").write_text("\n".join(grid_lines) + "\n")
+        results = pool.starmap(study, [(i, climb.PRESETS, True, None, which) for which in chosen
+                                       for i in args.channels])
+    for which in chosen:
+        part = [r for r in results if r["which"] == which]
+        for r in part:
+            chan = r["channel"]
+            channel.check(chan)
+            channel.write(chan, channel_path(chan.name, which))
+            if which == "a":
+                (CASES / "eye" / f"{chan.name}.txt").write_text("\n".join(r["eye"]) + "\n")
+                (CASES / "climb" / f"{chan.name}_trajectory.txt").write_text(
+                    "\n".join(trajectory_lines(r["exact"])) + "\n")
+            metric, setting = r["grid"]
+            print(f"{chan.name} grid {metric[0]} {setting} per c0 {r['per_c0']} | stat climb {r['stat'].metric[0]}"
+                  f" final {r['stat_final']} w {r['stat'].windows} h {r['stat'].handshakes} {r['stat'].reason} |"
+                  f" exact {r['exact'].metric[0]} final {r['exact_final']} {r['exact'].coef} w {r['exact'].windows}"
+                  f" h {r['exact'].handshakes} {r['exact'].reason}")
+        if len(args.channels) == channel.CHANNELS:
+            suffix = SET_FILES[which]
+            (CASES / "climb" / f"report{suffix}.txt").write_text("\n".join(report_lines(part)) + "\n")
+            grid_lines = [HEADER, "# channel minimum closed cm2 cm1 c0 cp1"]
+            grid_lines += [f"{r['channel'].name} {r['grid'][0][0]} {r['grid'][0][1]}"
+                           f" {' '.join(map(str, r['grid'][1]))}" for r in part]
+            (CASES / "climb" / f"grid{suffix}.txt").write_text("\n".join(grid_lines) + "\n")
     print(f"{time.time() - begin:.0f} s")
 
 

@@ -1,4 +1,7 @@
+import re
+
 import numpy as np
+import pytest
 
 from . import channel, eye, frontend
 from .channel import DAC_STEP, LANES
@@ -94,12 +97,29 @@ def test_lane_mask_counts_only_its_groups():
     assert max(counts) < 8 * eye.dwell_cycles(10, 0) * 0.4
 
 
-def test_statistics_agree_with_replay():
+FRAME_PATTERN = pytest.mark.xfail(strict=True, reason="PAM2 marker and trailer lower the top eye at preset 0")
+
+
+@pytest.mark.parametrize("coef", [pytest.param((0, 0, 40, 0), marks=FRAME_PATTERN), (0, -4, 40, 0), (2, -12, 30, -4)])
+def test_statistics_agree_with_replay(coef):
     chan = channel.generate(6)
     stats = eye.Statistics(chan)
     rows = eye.window_rows(10)
-    for coef in ((0, 0, 40, 0), (0, -4, 40, 0), (2, -12, 30, -4)):
-        record = frontend.constant_record(chan, coef, 5, 300, rows)
+    record = frontend.constant_record(chan, coef, 5, 300, rows)
+    exact = eye.replay(record, 300, 10)
+    model = stats.window(coef, 10)
+    assert np.all(np.abs(np.array(exact.heights) - model.heights) <= 2), (coef, exact.heights, model.heights)
+
+
+@pytest.mark.parametrize("index", [0, 6, 11])
+def test_statistics_agree_with_replay_on_uniform_data(index):
+    chan = channel.generate(index)
+    stats = eye.Statistics(chan)
+    rows = eye.window_rows(10) + 400
+    levels = np.random.default_rng(index).integers(0, 4, (rows, LANES))
+    for coef in ((0, 0, 40, 0), (0, -6, 40, 0), (2, -12, 30, -4)):
+        record = frontend.record(chan, levels, np.tile(coef, (rows, 1)), np.zeros(rows), 5)
+        record["row"] = np.arange(rows)
         exact = eye.replay(record, 300, 10)
         model = stats.window(coef, 10)
         assert np.all(np.abs(np.array(exact.heights) - model.heights) <= 2), (coef, exact.heights, model.heights)
@@ -138,3 +158,16 @@ def test_case_files_are_current():
             made.pulse_pre, made.pulse, made.xtalk, made.noise_mul, made.xtalk_offset)
     lines = (gen_cases.CASES / "eye" / "ch01.txt").read_text().splitlines()
     assert lines == gen_cases.eye_cases(channel.generate(0))
+
+
+def test_second_set_is_current():
+    # the peaking search is slow, so the written peaking is taken and the rest is rebuilt
+    from . import gen_cases
+    for index in range(channel.CHANNELS):
+        written = channel.read(gen_cases.channel_path(f"chb{index + 1:02d}", "b"))
+        peaking = float(re.search(r"peaking ([\d.]+) dB", written.notes[0]).group(1))
+        made = channel.make(channel.build_b(index, peaking_db=peaking))
+        assert (written.pulse_pre, written.pulse, written.xtalk, written.noise_mul, written.xtalk_offset) == (
+            made.pulse_pre, made.pulse, made.xtalk, made.noise_mul, made.xtalk_offset)
+        loss = float(re.search(r"Nyquist ([\d.]+) dB", written.notes[0]).group(1))
+        assert channel.LOSS_FIRST_DB <= loss <= channel.LOSS_LAST_DB

@@ -1,4 +1,5 @@
 import numpy as np
+from scipy.stats import norm
 
 from . import channel, frontend, simulator
 
@@ -48,13 +49,39 @@ def test_samples_match_direct_sum():
     assert np.array_equal(frontend.samples(chan, levels, coefs, 9), direct_samples(chan, levels, coefs, 9))
 
 
-def test_noise_is_near_gaussian():
-    values = frontend.noise(3, np.arange(400000), 256)
-    sigma = channel.noise_sigma(256)
-    assert abs(values.mean()) < 0.01 * sigma
-    assert abs(values.std() / sigma - 1) < 0.01
-    tail = np.mean(values > 3 * sigma)
-    assert 0.0006 < tail < 0.0011
+def test_noise_mean_and_rms():
+    values = frontend.noise(3, np.arange(1 << 22), 1024)
+    assert abs(values.mean()) < 2
+    assert abs(values.std() / 1024 - 1) < 0.003
+    for sigmas, share in ((1, 0.31731), (2, 0.045500), (3, 0.0026998), (4, 6.3342e-5)):
+        tail = np.mean(np.abs(values) > sigmas * 1024)
+        assert abs(tail / share - 1) < (0.02 if sigmas < 4 else 0.25), sigmas
+
+
+def test_noise_tail_beyond_six_sigma():
+    # Clearing the top bits of the 63-bit tail probability draws evenly from its lowest 2^-k,
+    # so a sample of a million reaches six sigma thousands of times.
+    top = 24
+    z = frontend.uniform64(11, np.arange(1 << 20))
+    deep = (z & np.uint64(1 << 63)) | ((z & np.uint64((1 << 63) - 1)) >> np.uint64(top))
+    values = np.abs(frontend.gaussian(deep)) / 4096
+    assert values.min() >= norm.isf(2.0 ** -(top + 1)) - 0.01
+    for sigmas, tolerance in ((5.5, 0.03), (6.0, 0.05), (6.5, 0.1)):
+        want = 2 * norm.sf(sigmas) * 2.0 ** top
+        got = np.mean(values > sigmas)
+        assert abs(got / want - 1) < tolerance, (sigmas, got, want)
+    assert np.count_nonzero(values > 7.0) > 0
+
+    # bound of the table
+    assert frontend.gaussian(np.array([0], dtype=np.uint64))[0] / 4096 > 7.0
+    assert frontend.gaussian(np.array([1 << 63], dtype=np.uint64))[0] / 4096 < -7.0
+
+
+def test_noise_table_is_monotonic():
+    knots = frontend.NOISE_KNOTS.reshape(frontend.NOISE_OCTAVES, frontend.NOISE_STEPS + 1)
+    assert np.all(np.diff(knots, axis=1) <= 0)
+    assert np.all(knots[1:, -1] == knots[:-1, 0])
+    assert knots[0, -1] == 0
 
 
 def test_aggressor_is_prbs15():
@@ -90,12 +117,13 @@ def test_benign_channel_decisions():
 
 def run_selftest(tmp_path, chan, seed, words, builtin=False):
     plusargs = {"INPUTS": tmp_path / "inputs.txt", "AFE_RECORD": tmp_path / "record.txt",
-                "NOISE_SEED": seed, "WORDS": words}
+                "NOISE_SEED": seed, "WORDS": words, "GAUSSIAN": tmp_path / "gaussian.txt"}
     if not builtin:
         plusargs["CHANNEL"] = tmp_path / "channel.txt"
         channel.write(chan, plusargs["CHANNEL"])
     tb = simulator.ROOT / "dv" / "tb"
-    simulator.run([tb / "blt_afe_model.sv", tb / "blt_afe_selftest.sv"], "blt_afe_selftest", plusargs, tmp_path / "sim")
+    simulator.run([f"+incdir+{tb}", tb / "blt_afe_model.sv", tb / "blt_afe_selftest.sv"], "blt_afe_selftest", plusargs,
+                  tmp_path / "sim")
     levels, coefs, dac = frontend.read_inputs(tmp_path / "inputs.txt")
     got = frontend.read_record(tmp_path / "record.txt")
     want = frontend.record(chan, levels, coefs, dac, seed)
@@ -105,6 +133,11 @@ def run_selftest(tmp_path, chan, seed, words, builtin=False):
     for key in ("samples", "dec", "err"):
         assert np.array_equal(want[key][rows], got[key]), key
     assert np.array_equal(coefs[rows - 1], got["coef"])
+
+    pairs = [line.split() for line in (tmp_path / "gaussian.txt").read_text().splitlines()]
+    z = np.array([int(p[0], 16) for p in pairs], dtype=np.uint64)
+    assert np.array_equal(frontend.gaussian(z), [int(p[1]) for p in pairs])
+    assert np.abs(frontend.gaussian(z)).max() == frontend.NOISE_KNOTS[-frontend.NOISE_STEPS - 1]
 
 
 def test_sv_model_bit_exact(tmp_path):

@@ -67,16 +67,42 @@ module blt_afe_model (
     return 0;
   endfunction
 
+  // NOISE
+  `include "blt_noise_table.svh"
+
+  localparam int NOISE_FIELD_BITS = NOISE_FRACTION_BITS + $clog2(NOISE_STEPS);
+
+  // Inverse CDF of the normal distribution with the 63 low bits as the two-sided tail probability.
+  // Each octave of that probability has its own row of knots, so the table stays fine out to 7 sigma.
+  function automatic longint gaussian(input longint unsigned z);
+    longint unsigned tail;
+    longint unsigned field;
+    int              octave;
+    int              base;
+    longint          fraction;
+    longint          value;
+    tail   = {1'b0, z[62:0]};
+    octave = 0;
+    while (octave < NOISE_OCTAVES && tail[62-octave] == 1'b0) octave++;
+    if (octave == NOISE_OCTAVES) begin
+      value = NOISE_KNOTS[(NOISE_OCTAVES-1)*(NOISE_STEPS+1)];
+    end else begin
+      field    = (tail >> (62 - NOISE_FIELD_BITS - octave)) & ((64'd1 << NOISE_FIELD_BITS) - 1);
+      base     = octave * (NOISE_STEPS + 1) + int'(field >> NOISE_FRACTION_BITS);
+      fraction = longint'(field & ((64'd1 << NOISE_FRACTION_BITS) - 1));
+      value    = (longint'(NOISE_KNOTS[base]) * ((64'sd1 << NOISE_FRACTION_BITS) - fraction)
+                + longint'(NOISE_KNOTS[base+1]) * fraction) >>> NOISE_FRACTION_BITS;
+    end
+    return z[63] ? -value : value;
+  endfunction
+
   function automatic int noise_at(input longint index);
     longint unsigned z;
-    int              total;
     z = noise_seed + longint'(index + 1) * GAMMA;
     z = (z ^ (z >> 30)) * MIX1;
     z = (z ^ (z >> 27)) * MIX2;
     z = z ^ (z >> 31);
-    total = 0;
-    for (int b = 0; b < 8; b++) total += int'(z[8*b+:8]);
-    return ((total - 1020) * noise_mul) >>> 8;
+    return int'((gaussian(z) * noise_mul + (64'sd1 << (NOISE_SCALE_BITS - 1))) >>> NOISE_SCALE_BITS);
   endfunction
 
   function automatic int aggressor_at(input longint index);

@@ -62,6 +62,20 @@ module blt_afe_selftest;
       if (input_fd == 0) $fatal(1, "blt_afe_selftest: cannot write %s", path);
     end
 
+    // deep noise tails, out of reach of a short record
+    if ($value$plusargs("GAUSSIAN=%s", path)) begin
+      int fd;
+      longint unsigned z;
+      fd = $fopen(path, "w");
+      if (fd == 0) $fatal(1, "blt_afe_selftest: cannot write %s", path);
+      for (int i = 0; i < 4096; i++) begin
+        z = next_random();
+        z = {z[63], z[62:0] >> (i % 64)};
+        $fwrite(fd, "%016h %0d\n", z, afe.gaussian(z));
+      end
+      $fclose(fd);
+    end
+
     repeat (3) @(negedge clk);
     rst_n = 1;
     for (int k = 0; k < words; k++) begin
