@@ -254,9 +254,10 @@ def regenerated_window(chan, coef, seed, start, n, scale, settle, mask, chunk=1 
 # CONVERGENCE
 
 def grid_optimum(chan, n, presets=None):
-    """Grid optimum from the model's table for the default presets at n = 10, else computed."""
-    path = CLIMB_DIR / "grid.txt"
-    if presets is None and n == 10 and path.exists():
+    """Grid optimum from the model's tables for the default presets at n = 10, else computed."""
+    for path in (CLIMB_DIR / "grid.txt", CLIMB_DIR / "grid_b.txt"):
+        if presets is not None or n != 10 or not path.exists():
+            continue
         for line in path.read_text().splitlines():
             words = line.split()
             if words and words[0] == chan.name:
@@ -303,9 +304,9 @@ def check_climb(run, values, plusargs, report, table):
     })
 
 
-def write_table(table, path, report):
+def write_table(table, path, report, title):
     lines = [
-        "Convergence at n = 10, 12 channels",
+        f"Convergence at n = 10, {title}",
         "",
         f"{'channel':8} {'optimum':>7} {'final':>5} {'share':>6} {'rtl':>4} {'windows':>7} {'hshakes':>7} "
         f"{'reason':<16} {'preset':>6} {'final setting':<18} {'optimum setting':<18}",
@@ -392,13 +393,13 @@ def main():
     parser = argparse.ArgumentParser(description="Compare training test results with the reference model.")
     parser.add_argument("--list", default=str(ROOT / "dv" / "tests" / "train.list"))
     parser.add_argument("--table", default=str(ROOT / "build" / "train" / "convergence.txt"))
+    parser.add_argument("--table-b", default=str(ROOT / "build" / "train" / "convergence_b.txt"))
     parser.add_argument("--only", help="check only runs of this test")
     args = parser.parse_args()
 
     report = Report()
-    table = []
+    tables = {"a": [], "b": []}
     power = []
-    climb_runs = 0
     for run in list_runs(args.list):
         if args.only and run["test"] != args.only:
             continue
@@ -419,8 +420,8 @@ def main():
             elif run["test"] == "eye_edge20":
                 check_eye(label, values, run["plusargs"], report, regenerate=True)
             elif run["test"] == "converge" and not run["builds"]:
-                climb_runs += 1
-                check_climb(label, values, run["plusargs"], report, table)
+                which = "b" if "/channels_b/" in run["plusargs"].get("CHANNEL", "") else "a"
+                check_climb(label, values, run["plusargs"], report, tables[which])
             elif run["test"] == "converge":
                 reduced = []
                 check_climb(label, values, run["plusargs"], report, reduced)
@@ -436,10 +437,14 @@ def main():
                 check_power(label, values, report, power)
         except (KeyError, IndexError, ValueError) as error:
             report.fail(label, f"incomplete results ({error!r})")
-    if climb_runs:
-        close = write_table(table, args.table, report)
+    titles = {"a": "first channel set", "b": "second channel set, kept out of the choice of presets"}
+    paths = {"a": args.table, "b": args.table_b}
+    for which, table in tables.items():
+        if not table:
+            continue
+        close = write_table(table, paths[which], report, titles[which])
         if close < CHANNELS_NEEDED:
-            report.fail("converge", f"only {close} channels within 10% of the grid optimum")
+            report.fail("converge", f"{titles[which]}: only {close} channels within 10% of the grid optimum")
 
     if power:
         lines = ["Gated enables in mission mode, percent of cycles", "",
