@@ -95,13 +95,38 @@ part of a record can be rebuilt without running from the start. In unsigned
 3. ``z = (z XOR (z >> 27))·0x94D049BB133111EB``
 4. ``z = z XOR (z >> 31)``
 
-The eight bytes of ``z`` are added into ``u`` (0 to 2,040), and
-``e[n] = ((u - 1020)·M) >> 8`` with an arithmetic shift, which rounds toward
-minus infinity. ``M`` is the channel's noise multiplier. The byte sum has a
-standard deviation of 209.0, so the noise has a standard deviation of
-``0.8164·M`` sample units and is bounded at 4.9 standard deviations. Its
-tail above three standard deviations holds 0.082% of the samples, against
-0.135% for a Gaussian.
+The noise is Gaussian to 7.08 standard deviations. We take the top bit of
+``z`` as the sign and its low 63 bits ``t`` as the two-sided tail
+probability ``p = t / 2^63`` of the magnitude, and map ``p`` to the
+magnitude through a table of the inverse normal CDF. The table is made by
+``dv/model/gen_noise_table.py`` with SciPy and written to
+``dv/tb/blt_noise_table.svh``, which the SystemVerilog model includes and the
+Python model parses, so both use the same integers.
+
+- The table has a row for each octave of ``p``, from ``[1/2, 1)`` down to
+  ``[2^-40, 2^-39)``. The octave ``e`` is the number of leading zeros of
+  ``t`` in 63 bits.
+- Each row holds 65 knots, the magnitudes at ``p = 2^-(e+1)·(1 + k/64)``
+  for ``k`` from 0 to 64, in 1/4096 of a standard deviation and rounded to
+  the nearest integer.
+- The 6 bits below the leading one of ``t`` select the segment ``k``, and
+  the next 16 bits ``f`` interpolate between its knots:
+  ``g = (K[k]·(65536 - f) + K[k+1]·f) >> 16``.
+- A ``t`` below ``2^23`` (``p < 2^-40``) takes the first knot of the last
+  row, 28,991 (7.08 standard deviations). This is the bound of the noise.
+
+The noise is ``e[n] = (±g·M + 2048) >> 12`` with an arithmetic shift, so
+the channel's ``noise_mul`` value ``M`` is the standard deviation in sample
+units (1/1024 of a code). Over 2^22 samples the mean is within 0.002 and the
+standard deviation within 0.3% of their nominal values. The tail beyond 6
+standard deviations holds 2.0e-9 of the samples, as for a Gaussian. A hit
+ratio of 2^-20 sits at 4.8 standard deviations, well inside the table, so
+the edges at n = 20 are set by the Gaussian tail and not by the bound.
+
+The model tests check the mean, the standard deviation and the tails at 1 to
+4 standard deviations on 2^22 samples. The tails at 5.5 to 7 standard
+deviations are checked on 2^20 samples whose 24 top bits of ``t`` are
+cleared, which draws them evenly from the lowest 2^-24 of ``p``.
 
 Slicers
 -------
@@ -136,7 +161,7 @@ key               value
 ``pulse``         one line per tap of ``h``, from ``h[-P]`` up, at most 96
 ``xtalk``         one line per tap of ``q``, from ``q[0]`` up, at most 96
 ``xtalk_offset``  aggressor offset ``s``, 0 to 32,766
-``noise_mul``     noise multiplier ``M``, 0 for none
+``noise_mul``     noise standard deviation ``M`` in sample units, 0 for none
 ================  ==========================================================
 
 Without ``+CHANNEL`` the model uses its own benign channel, with
@@ -214,6 +239,56 @@ ch12        30.0       17           20 UI       1.46        25
 The files carry only the integer tables. The numbers above are in their
 comment lines as well.
 
+Second channel set
+------------------
+
+The twelve channels in ``dv/tests/cases/channels_b`` (chb01 to chb12) played
+no part in the choice of the presets, the limits or the climb. They are used
+for nothing but the convergence runs of ``make test-train``. They are built
+as above from seed 2027, with these differences:
+
+- The losses at Nyquist are 10 dB, 30 dB and ten values drawn uniformly in
+  between, sorted.
+- The share of the loss that grows with ``sqrt(f/fN)`` is drawn from 0.2 to
+  0.4 per channel.
+- A channel has a reflection with a chance of one in three, of 2% to 4% at
+  10 to 20 UI.
+- The crosstalk sampling phase is drawn from 0.2 to 0.6 UI and the aggressor
+  offset from the whole PRBS15 period.
+- The CTLE peaking is chosen by the rule of the first set, from 6 to 20 dB,
+  over partner settings whose c(-2), c(-1) and c(+1) are multiples of 4.
+
+=======  =========  =====  =========  ==========  ==========  =========  ==========
+channel  loss (dB)  skin   CTLE (dB)  reflection  crosstalk   noise rms  pulse taps
+                    share                         phase (UI)  (codes)
+=======  =========  =====  =========  ==========  ==========  =========  ==========
+chb01    10.0       0.20   8          --          0.23        0.27       12
+chb02    10.2       0.38   8          2.1% 12 UI  0.52        0.28       15
+chb03    11.7       0.32   8          4.0% 16 UI  0.45        0.31       18
+chb04    11.8       0.24   8          2.4% 17 UI  0.55        0.30       19
+chb05    16.0       0.23   10         --          0.31        0.43       17
+chb06    17.7       0.32   10         2.9% 13 UI  0.54        0.51       22
+chb07    19.0       0.33   11         --          0.21        0.57       22
+chb08    20.0       0.38   13         3.6% 13 UI  0.40        0.64       25
+chb09    21.2       0.27   14         2.2% 13 UI  0.24        0.70       21
+chb10    22.4       0.29   13         --          0.49        0.76       23
+chb11    24.1       0.24   14         2.3% 11 UI  0.25        0.87       23
+chb12    30.0       0.22   15         --          0.43        1.38       27
+=======  =========  =====  =========  ==========  ==========  =========  ==========
+
+The draw leaves a gap between 24 and 30 dB, which we keep rather than
+redraw.
+
+Recovery preset
+---------------
+
+A model test sends training frames at the reset value of RECOVERY_PRESET
+(c(-2) 2, c(-1) -12, c(0) 30, c(+1) -4) over every channel of both sets,
+12,000 frames each with the noise and changing request and status fields.
+It requires every decision MSB of the PAM2 marker and trailer to be right and
+every PAM2 sample to stay at least 4 codes from the MSB slicer. The closest
+sample is 12.0 codes away (chb03), and 13.9 codes on the first set (ch03).
+
 Eye replay
 ----------
 
@@ -237,7 +312,10 @@ independent and uniform over the four levels, and the distribution of ISI,
 crosstalk and noise comes from the product of their characteristic functions
 on a grid of 1/4 code. The class counts and hits of a dwell are its expected
 values, and the binary search is the specified one. On the channels above the
-statistical and bit-exact heights agree within 2 codes.
+statistical and bit-exact heights agree within 2 codes on uniform data.
+On training frames the PAM2 marker and trailer add a fixed pattern that the
+statistical mode does not model, and at preset 0 the bit-exact top eye is 3
+to 5 codes lower on five of the twelve channels (see the known issues).
 
 Case files
 ----------
@@ -265,6 +343,8 @@ file                            record
                                 and statistical final heights, best preset,
                                 final setting, windows, handshakes, reason and
                                 the pass mark against the targets
+``climb/grid_b.txt``            as ``grid.txt``, for the second set
+``climb/report_b.txt``          as ``report.txt``, for the second set
 ==============================  ==================================================
 
 An eye case is a record of training frames sent from word 0 after the model
@@ -282,9 +362,11 @@ that the luck of one window does not decide it.
 Running the model
 -----------------
 
-- ``python3 -m dv.model.gen_cases`` regenerates every case file in about a
-  minute on eight cores. It reads the presets and limits from the field
-  include, so a change there needs a regeneration.
+- ``python3 -m dv.model.gen_cases`` regenerates every case file in about
+  ten minutes on four cores, most of it in the choice of the second set's
+  CTLE peaking. It reads the presets and limits from the field include, so a
+  change there needs a regeneration.
+- ``python3 -m dv.model.gen_noise_table`` regenerates the noise table.
 - ``python3 -m pytest dv/model`` runs the model's own tests, including the
   bit-exact comparison of the SystemVerilog model with the Python front end.
   That test compiles ``blt_afe_selftest`` with Verilator unless ``BLT_SIM``
