@@ -72,6 +72,9 @@ module blt_afe_model (
 
   localparam int NOISE_FIELD_BITS = NOISE_FRACTION_BITS + $clog2(NOISE_STEPS);
 
+  // Index a copy of the knots, because indexing the parameter array is slow in the simulator.
+  int noise_knots [NOISE_OCTAVES*(NOISE_STEPS+1)] = NOISE_KNOTS;
+
   // Inverse CDF of the normal distribution with the 63 low bits as the two-sided tail probability.
   // Each octave of that probability has its own row of knots, so the table stays fine out to 7 sigma.
   function automatic longint gaussian(input longint unsigned z);
@@ -85,13 +88,13 @@ module blt_afe_model (
     octave = 0;
     while (octave < NOISE_OCTAVES && tail[62-octave] == 1'b0) octave++;
     if (octave == NOISE_OCTAVES) begin
-      value = NOISE_KNOTS[(NOISE_OCTAVES-1)*(NOISE_STEPS+1)];
+      value = noise_knots[(NOISE_OCTAVES-1)*(NOISE_STEPS+1)];
     end else begin
       field    = (tail >> (62 - NOISE_FIELD_BITS - octave)) & ((64'd1 << NOISE_FIELD_BITS) - 1);
       base     = octave * (NOISE_STEPS + 1) + int'(field >> NOISE_FRACTION_BITS);
       fraction = longint'(field & ((64'd1 << NOISE_FRACTION_BITS) - 1));
-      value    = (longint'(NOISE_KNOTS[base]) * ((64'sd1 << NOISE_FRACTION_BITS) - fraction)
-                + longint'(NOISE_KNOTS[base+1]) * fraction) >>> NOISE_FRACTION_BITS;
+      value    = (longint'(noise_knots[base]) * ((64'sd1 << NOISE_FRACTION_BITS) - fraction)
+                + longint'(noise_knots[base+1]) * fraction) >>> NOISE_FRACTION_BITS;
     end
     return z[63] ? -value : value;
   endfunction
