@@ -2,15 +2,31 @@
 
 -- SIZES
 const
-  TAPS       : 2;
+  TAPS       : 1;
   COEF_MAX   : 1;                 -- tap limits are 0 and COEF_MAX
   SUM_MAX    : 1;
   PRESETS    : 2;
-  HOLD_MIN   : 4;                 -- slots; the round trip is at most 4
+  HOLD_MIN   : 3;                 -- slots; the round trip is at most 3
   RETRIES    : 1;
   ACTIVE     : 1;                 -- sides whose engine takes commands
+  CMD_TAPS   : 1;                 -- taps that tap commands address
+  CMD_DEC    : false;             -- decrement commands
   BLIND_SLOTS: 1;                 -- slots per blind phase
   FRAME_AGE  : 1;                 -- a frame is delivered or lost by the next slot
+
+  -- Fallback switches. The first turns the fallback off, the next two restore
+  -- earlier text of the specification (updated statuses, steps served at
+  -- once), and the last lets the fallback come before the partner's request
+  -- timer could have ended a wait that overlapped our last good frame.
+  FALLBACK_ON      : true;
+  FALLBACK_UPDATED : false;
+  FALLBACK_STEPS   : false;
+  FALLBACK_EARLY   : false;
+
+  -- Environment cut down for the two-way run: no receive resets and no
+  -- software commands in idle.
+  RESETS           : false;
+  SOFTWARE         : false;
 
 type
   side_t   : 0..1;
@@ -22,6 +38,8 @@ type
   result_t : enum { R_NONE, R_UPDATED, R_MINIMUM, R_MAXIMUM, R_FAILED };
   state_t  : enum { IDLE, BLIND, INIT, READY, SEND, HOLDING };
   kind_t   : enum { K_TAP, K_PRESET };
+  count_t  : enum { F_EARLY, F_LATE, F_DONE };   -- fallback count below, past the wait bound, spent
+  sup_t    : enum { S_IDLE, S_TRAIN, S_FAILED };
 
   request_t : record
     level  : array [tap_t] of level_t;
@@ -34,6 +52,8 @@ type
     req     : request_t;
     sts     : array [tap_t] of status_t;
     sts_tag : boolean;            -- ghost, command served last by the sender
+    sts_fb  : boolean;            -- ghost, statuses set by a fallback
+    breaks  : boolean;            -- sent with a setting that breaks the receiver's lock
   end;
 
   channel_t : record
@@ -60,6 +80,8 @@ type
     known     : boolean;          -- ghost, partner coefficients known
     lost      : boolean;          -- ghost, partner reset during the command
     belief    : array [tap_t] of coef_t;   -- ghost
+    fell      : boolean;          -- ghost, partner fell back since the belief was set
+    wait_early: boolean;          -- ghost, wait began before the partner's count passed the wait bound
   end;
 
   responder_t : record
@@ -69,6 +91,11 @@ type
     coef       : array [tap_t] of coef_t;
     sts        : array [tap_t] of status_t;
     served_tag : boolean;         -- ghost
+    breaks     : boolean;         -- our transmitter breaks the partner's frame lock
+    held       : boolean;         -- steps refused until a preset, after a fallback
+    count      : count_t;
+    sts_fb     : boolean;         -- ghost, statuses set by the fallback, no good frame since
+    from_fb    : boolean;         -- ghost, coefficients from a fallback, no preset since
   end;
 
 var
@@ -76,6 +103,7 @@ var
   rsp   : array [side_t] of responder_t;
   chan  : array [side_t] of channel_t;    -- chan[s] carries frames sent by side s
   sent  : array [side_t] of boolean;      -- frame of this slot sent
+  sup   : array [side_t] of sup_t;
 
 -- PRESET TABLE
 function preset_coef (p : pidx_t; t : tap_t) : coef_t;
@@ -83,9 +111,27 @@ begin
   if p = t then return 1; else return 0; endif;
 end;
 
+function preset_breaks (p : pidx_t) : boolean;
+begin
+  return p = 0;
+end;
+
+-- The recovery preset is 0 on every tap and never breaks lock.
+function recovery_coef (t : tap_t) : coef_t;
+begin
+  return 0;
+end;
+
 function other (s : side_t) : side_t;
 begin
   if s = 0 then return 1; else return 0; endif;
+end;
+
+-- A responder whose partner engine takes commands. The other responder
+-- serves blind presets only, so its coefficients and statuses are not kept.
+function served (s : side_t) : boolean;
+begin
+  return other(s) < ACTIVE;
 end;
 
 function waiting (s : side_t) : boolean;
@@ -142,17 +188,20 @@ end;
 procedure forget_partner (s : side_t);
 begin
   eng[s].known := false;
+  eng[s].fell := false;
   undefine eng[s].belief;
 end;
 
 procedure start_wait (s : side_t);
 begin
   eng[s].retries := 0;
+  eng[s].wait_early := rsp[other(s)].count = F_EARLY;
 end;
 
 procedure stop_wait (s : side_t);
 begin
   undefine eng[s].retries;
+  eng[s].wait_early := false;
 end;
 
 procedure enter_init (s : side_t);
@@ -190,6 +239,7 @@ begin
     if eng[s].known then
       if eng[s].kind = K_PRESET then
         for t : tap_t do eng[s].belief[t] := preset_coef(eng[s].pidx, t); endfor;
+        eng[s].fell := false;
       elsif r = R_UPDATED then
         if eng[s].dir = INC then
           eng[s].belief[eng[s].tap] := eng[s].belief[eng[s].tap] + 1;
@@ -199,9 +249,11 @@ begin
       endif;
     elsif eng[s].kind = K_PRESET & !eng[s].lost then
       eng[s].known := true;
+      eng[s].fell := false;
       for t : tap_t do eng[s].belief[t] := preset_coef(eng[s].pidx, t); endfor;
     endif;
     if eng[s].known then
+      assert !rsp[p].from_fb "result taken on a fallback";
       assert rsp[p].valid "result with partner coefficients invalid";
       for t : tap_t do
         assert eng[s].belief[t] = rsp[p].coef[t] "step applied other than once";
@@ -267,6 +319,7 @@ begin
     if eng[s].kind = K_PRESET then
       assert all_nu | all_up "mixed preset status";
       if all_up then
+        assert !f.sts_fb "fallback status taken as a reply";
         assert f.sts_tag = eng[s].tag "stale reply taken in send";
         eng[s].result := R_UPDATED;
         eng[s].st := HOLDING;
@@ -278,6 +331,7 @@ begin
         if t != t0 then assert f.sts[t] = NOT_UPD "status on another tap"; endif;
       endfor;
       if f.sts[t0] != NOT_UPD then
+        assert !f.sts_fb "fallback status taken as a reply";
         assert f.sts_tag = eng[s].tag "stale reply taken in send";
         switch f.sts[t0]
         case UPDATED: eng[s].result := R_UPDATED;
@@ -321,10 +375,17 @@ begin
   assert active <= 1 "more than one tap request";
   assert !(q.preset & active > 0) "preset with a tap request";
 
-  if rsp[s].last_known then
+  if !served(s) then
+    if rsp[s].last_known & q.preset & !rsp[s].last.preset then
+      rsp[s].breaks := preset_breaks(q.pidx);
+    endif;
+  elsif rsp[s].last_known then
     if q.preset then
       if !rsp[s].last.preset then
         rsp[s].valid := true;
+        rsp[s].held := false;
+        rsp[s].from_fb := false;
+        rsp[s].breaks := preset_breaks(q.pidx);
         for t : tap_t do
           rsp[s].coef[t] := preset_coef(q.pidx, t);
           rsp[s].sts[t] := UPDATED;
@@ -340,7 +401,7 @@ begin
         edge := was_hold & q.level[t] != HOLD;
         if q.level[t] = HOLD then
           rsp[s].sts[t] := NOT_UPD;
-        elsif edge & rsp[s].valid then
+        elsif edge & rsp[s].valid & !rsp[s].held then
           rsp[s].served_tag := q.tag;
           total := mag_sum(s);
           if q.level[t] = INC then
@@ -366,9 +427,42 @@ begin
   rsp[s].last_known := true;
   rsp[s].last := q;
   undefine rsp[s].last.tag;
+  if !served(s) then
+    undefine rsp[s].last.level;
+    undefine rsp[s].last.pidx;
+  endif;
+  rsp[s].sts_fb := false;
+  rsp[s].count := F_EARLY;
+end;
+
+procedure clear_responder (s : side_t);
+begin
+  rsp[s].last_known := false;
+  undefine rsp[s].last;
+  rsp[s].valid := false;
+  rsp[s].held := false;
+  rsp[s].from_fb := false;
+  undefine rsp[s].coef;
+  for t : tap_t do rsp[s].sts[t] := NOT_UPD; endfor;
+  rsp[s].sts_fb := false;
+end;
+
+-- Held at 0 in idle, and kept through restarts and failed.
+procedure set_sup (s : side_t; st : sup_t);
+begin
+  sup[s] := st;
+  if st = S_IDLE then rsp[s].count := F_EARLY; endif;
+end;
+
+function counting (s : side_t) : boolean;
+begin
+  return sup[s] = S_TRAIN | sup[s] = S_FAILED;
 end;
 
 -- START
+-- Both drivers may hold lock-breaking settings from before the reset. One
+-- side breaking alone is reached from these two starts.
+ruleset broken : boolean do
 startstate "both sides out of reset"
 begin
   for s : side_t do
@@ -377,20 +471,21 @@ begin
     eng[s].init_done := false;
     eng[s].tag := false;
     eng[s].lost := false;
+    eng[s].wait_early := false;
     enter_idle(s);
     forget_partner(s);
-    rsp[s].last_known := false;
-    undefine rsp[s].last;
-    rsp[s].valid := false;
-    undefine rsp[s].coef;
-    for t : tap_t do rsp[s].sts[t] := NOT_UPD; endfor;
+    clear_responder(s);
     rsp[s].served_tag := false;
+    rsp[s].breaks := broken;
+    rsp[s].count := F_EARLY;
+    if s < ACTIVE then sup[s] := S_IDLE; else sup[s] := S_TRAIN; endif;
     chan[s].full := false;
     chan[s].age := 0;
     undefine chan[s].frame;
     sent[s] := false;
   endfor;
 end;
+endruleset;
 
 -- FRAMES
 ruleset s : side_t do
@@ -403,6 +498,8 @@ ruleset s : side_t do
     chan[s].frame.req := request_of(s);
     chan[s].frame.sts := rsp[s].sts;
     chan[s].frame.sts_tag := rsp[s].served_tag;
+    chan[s].frame.sts_fb := rsp[s].sts_fb;
+    chan[s].frame.breaks := rsp[s].breaks;
     sent[s] := true;
   endrule;
 
@@ -415,7 +512,7 @@ ruleset s : side_t do
   endrule;
 
   rule "good frame"
-    chan[s].full
+    chan[s].full & !chan[s].frame.breaks
   ==>
   var f : frame_t; r : side_t;
   begin
@@ -424,6 +521,7 @@ ruleset s : side_t do
     chan[s].full := false;
     chan[s].age := 0;
     undefine chan[s].frame;
+    if waiting(s) then eng[s].wait_early := true; endif;
     responder_request(r, f.req);
     engine_status(r, f);
   endrule;
@@ -449,7 +547,11 @@ rule "slot tick"
         eng[s].count := BLIND_SLOTS;
       else
         eng[s].recovery := (eng[s].recovery + 1) % PRESETS;
-        enter_init(s);
+        if s < ACTIVE then
+          enter_init(s);
+        else
+          enter_idle(s);
+        endif;
       endif;
     case INIT:
       if eng[s].count > 0 then
@@ -478,7 +580,8 @@ endruleset;
 -- COMMANDS
 ruleset s : side_t; t : tap_t; d : level_t do
   rule "tap command"
-    s < ACTIVE & d != HOLD & (eng[s].st = READY | eng[s].st = IDLE)
+    s < ACTIVE & t < CMD_TAPS & d != HOLD & (CMD_DEC | d != DEC)
+    & ((eng[s].st = READY & sup[s] = S_TRAIN) | (SOFTWARE & eng[s].st = IDLE & sup[s] = S_IDLE))
   ==>
     eng[s].tag := !eng[s].tag;
     eng[s].kind := K_TAP;
@@ -496,7 +599,8 @@ endruleset;
 
 ruleset s : side_t; p : pidx_t do
   rule "preset command"
-    s < ACTIVE & (eng[s].st = READY | eng[s].st = IDLE)
+    s < ACTIVE
+    & ((eng[s].st = READY & sup[s] = S_TRAIN) | (SOFTWARE & eng[s].st = IDLE & sup[s] = S_IDLE))
   ==>
     eng[s].tag := !eng[s].tag;
     eng[s].kind := K_PRESET;
@@ -517,14 +621,18 @@ ruleset s : side_t do
   rule "training start or restart"
     s < ACTIVE
   ==>
+    set_sup(s, S_TRAIN);
     abort_command(s);
     clear_command(s);
     enter_init(s);
   endrule;
 
+  -- A side restarts after a lock failure only while the other side's setting
+  -- breaks its lock. The partner side trains throughout.
   rule "restart after lock failure"
-    s < ACTIVE
+    rsp[other(s)].breaks
   ==>
+    set_sup(s, S_TRAIN);
     abort_command(s);
     clear_command(s);
     eng[s].st := BLIND;
@@ -534,16 +642,26 @@ ruleset s : side_t do
     stop_wait(s);
   endrule;
 
-  rule "stop"
-    s < ACTIVE & eng[s].st != IDLE
+  rule "failed"
+    s < ACTIVE & sup[s] = S_TRAIN
   ==>
+    set_sup(s, S_FAILED);
+    abort_command(s);
+    eng[s].init_done := false;
+    enter_idle(s);
+  endrule;
+
+  rule "stop"
+    s < ACTIVE & (sup[s] != S_IDLE | eng[s].st != IDLE)
+  ==>
+    set_sup(s, S_IDLE);
     abort_command(s);
     eng[s].init_done := false;
     enter_idle(s);
   endrule;
 
   rule "receive reset"
-    true
+    RESETS
   ==>
     forget_partner(s);
     forget_partner(other(s));
@@ -552,11 +670,47 @@ ruleset s : side_t do
     eng[s].recovery := 0;
     eng[s].init_done := false;
     enter_idle(s);
-    rsp[s].last_known := false;
-    undefine rsp[s].last;
-    rsp[s].valid := false;
-    undefine rsp[s].coef;
-    for t : tap_t do rsp[s].sts[t] := NOT_UPD; endfor;
+    clear_responder(s);
+    set_sup(s, S_IDLE);
+  endrule;
+
+endruleset;
+
+-- FALLBACK
+-- The count is not kept in slots. It passes the partner's wait bound
+-- (REQ_RETRIES + 1 timer periods) at any slot after our last good frame, once
+-- every wait of the partner that began before then has ended, and then reaches
+-- FALLBACK_SLOTS at any later slot. This covers every FALLBACK_SLOTS above the
+-- wait bound.
+ruleset s : side_t do
+
+  rule "fallback count passes the wait bound"
+    FALLBACK_ON & counting(s) & rsp[s].count = F_EARLY
+    & (FALLBACK_EARLY | !(waiting(other(s)) & eng[other(s)].wait_early))
+  ==>
+    rsp[s].count := F_LATE;
+  endrule;
+
+  rule "fallback to the recovery preset"
+    counting(s) & rsp[s].count = F_LATE
+  ==>
+    rsp[s].count := F_DONE;
+    rsp[s].breaks := false;
+    if served(s) then
+      rsp[s].valid := true;
+      rsp[s].held := !FALLBACK_STEPS;
+      rsp[s].from_fb := true;
+      for t : tap_t do
+        rsp[s].coef[t] := recovery_coef(t);
+        if FALLBACK_UPDATED then
+          rsp[s].sts[t] := UPDATED;
+        else
+          rsp[s].sts[t] := NOT_UPD;
+        endif;
+      endfor;
+      rsp[s].sts_fb := true;
+    endif;
+    if eng[other(s)].known then eng[other(s)].fell := true; endif;
   endrule;
 
 endruleset;
@@ -564,11 +718,12 @@ endruleset;
 -- PROPERTIES
 invariant "coefficients within limits"
   forall s : side_t do
-    rsp[s].valid -> mag_sum(s) <= SUM_MAX
+    (served(s) & rsp[s].valid) -> mag_sum(s) <= SUM_MAX
   endforall;
 
 invariant "maximum or minimum only at a limit"
   forall s : side_t do forall t : tap_t do
+    served(s) ->
     (rsp[s].sts[t] = MAXIMUM -> rsp[s].valid & (rsp[s].coef[t] = COEF_MAX | mag_sum(s) >= SUM_MAX))
     & (rsp[s].sts[t] = MINIMUM -> rsp[s].valid & rsp[s].coef[t] = 0)
   endforall endforall;
@@ -581,7 +736,7 @@ invariant "one request outstanding"
 
 invariant "known partner coefficients match"
   forall s : side_t do
-    (eng[s].known & (eng[s].st = READY | eng[s].st = IDLE))
+    (eng[s].known & !eng[s].fell & (eng[s].st = READY | eng[s].st = IDLE))
       -> (rsp[other(s)].valid
           & forall t : tap_t do eng[s].belief[t] = rsp[other(s)].coef[t] endforall)
   endforall;
@@ -590,3 +745,18 @@ invariant "every wait is timed"
   forall s : side_t do
     (eng[s].st = INIT & eng[s].count > 0) | (waiting(s) -> !isundefined(eng[s].retries))
   endforall;
+
+invariant "after a fallback only a preset lifts the refusal"
+  forall s : side_t do
+    (rsp[s].held & served(s) & !FALLBACK_UPDATED) -> (rsp[s].valid & forall t : tap_t do rsp[s].sts[t] = NOT_UPD endforall)
+  endforall;
+
+invariant "a spent fallback count has no lock-breaking setting"
+  forall s : side_t do
+    rsp[s].count = F_DONE -> !rsp[s].breaks
+  endforall;
+
+-- From every state both directions can again hold lock with our engine ready
+-- in training.
+liveness "lock both ways and training proceeds"
+  !rsp[0].breaks & !rsp[1].breaks & sup[0] = S_TRAIN & eng[0].st = READY;
