@@ -304,15 +304,26 @@ The fallback does not report updated. A status of updated would answer a
 request of the partner's that was never served, and the partner would take
 the recovery preset for the setting it asked for. The last-good-request
 register is not changed by a fallback, so a request that the partner still
-sends is served on its edge, against the last good frame before the silence,
-once frames flow. A fallback is allowed while the coefficients are not valid,
-and tap steps are then served from the recovery preset. RECOVERY_PRESET is
+sends is judged on its edge, against the last good frame before the silence,
+once frames flow. A preset edge is served as usual. A tap edge is refused
+with its status left not updated, as with coefficients not valid, from the
+fallback until a preset has been served, because the partner would otherwise
+take a step from the recovery preset for a step from the setting it knows.
+The partner's command then times out and its restart sets a preset first. A
+fallback is allowed while the coefficients are not valid. RECOVERY_PRESET is
 loaded as programmed, without a limit check, so software must program it
 inside the limits, as for the presets.
 
+The coefficients, statuses and CNT_FALLBACK change in the second cycle
+after the slot tick of the fallback.
+
 FALLBACK_SLOTS must exceed the blind passes over all four presets, about
 five times LOCK_TIMEOUT plus 2 x BLIND_SLOTS each time, so that a part whose
-own receiver alone is broken recovers by its own blind passes first. The
+own receiver alone is broken recovers by its own blind passes first. It must
+also exceed the partner's longest wait, (REQ_RETRIES + 1) x REQ_TIMEOUT
+slots plus the round trip. A shorter count can fall back while the
+partner's hold still waits for not updated after a served request, and the
+partner then reports the request done on the recovery preset. The
 default of 1,536 slots covers the default timers. With the default timers
 the fallback comes before MAX_RESTARTS runs out. With shorter timers the
 supervisor can reach failed first; the count then runs on in failed, and
