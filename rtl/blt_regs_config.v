@@ -10,7 +10,7 @@ module blt_regs_config #(
     input  wire         penable,
     input  wire         pwrite,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 11:0] paddr,              // byte address, bits [1:0] ignored
+    input  wire [ 11:0] paddr,               // byte address, bits [1:0] ignored
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 31:0] pwdata,
     output wire [ 31:0] prdata,
@@ -39,10 +39,12 @@ module blt_regs_config #(
     output wire [ 15:0] cfg_fault_slots,
     output wire [  3:0] cfg_lock_good,
     output wire [  3:0] cfg_loss_bad,
+    output wire [ 15:0] cfg_fallback_slots,
     output wire [ 27:0] cfg_tap_min,
     output wire [ 27:0] cfg_tap_max,
     output wire [  8:0] cfg_sum_max,
     output wire [111:0] cfg_presets,
+    output wire [ 27:0] cfg_recovery,
     output wire [  4:0] cfg_exp_n,
     output wire [  1:0] cfg_dwell_scale,
     output wire [  7:0] cfg_settle,
@@ -57,7 +59,7 @@ module blt_regs_config #(
     input  wire [  2:0] sw_result,
     input  wire         sw_go_ok,
     input  wire         eye_start_ok,
-    input  wire [111:0] cnt_value,
+    input  wire [127:0] cnt_value,
     input  wire [ 31:0] rx_fields,
     input  wire [  6:0] bg_threshold,
     input  wire [ 15:0] bg_interval,
@@ -119,11 +121,13 @@ module blt_regs_config #(
   localparam [WORD_ADDR_W-1:0] A_DONE_TIMER = REG_DONE_TIMER[11:2];
   localparam [WORD_ADDR_W-1:0] A_FAULT_TIMER = REG_FAULT_TIMER[11:2];
   localparam [WORD_ADDR_W-1:0] A_LOCK_CFG = REG_LOCK_CFG[11:2];
+  localparam [WORD_ADDR_W-1:0] A_FALLBACK_CFG = REG_FALLBACK_CFG[11:2];
   localparam [WORD_ADDR_W-1:0] A_TAP_LIMIT0 = REG_TAP_LIMIT0[11:2];
   localparam [WORD_ADDR_W-1:0] A_TAP_LIMIT1 = REG_TAP_LIMIT0[11:2] + 1;
   localparam [WORD_ADDR_W-1:0] A_TAP_LIMIT2 = REG_TAP_LIMIT0[11:2] + 2;
   localparam [WORD_ADDR_W-1:0] A_TAP_LIMIT3 = REG_TAP_LIMIT0[11:2] + 3;
   localparam [WORD_ADDR_W-1:0] A_SUM_LIMIT = REG_SUM_LIMIT[11:2];
+  localparam [WORD_ADDR_W-1:0] A_RECOVERY_PRESET = REG_RECOVERY_PRESET[11:2];
   localparam [WORD_ADDR_W-1:0] A_PRESET0 = REG_PRESET0[11:2];
   localparam [WORD_ADDR_W-1:0] A_PRESET1 = REG_PRESET0[11:2] + 1;
   localparam [WORD_ADDR_W-1:0] A_PRESET2 = REG_PRESET0[11:2] + 2;
@@ -155,6 +159,7 @@ module blt_regs_config #(
   localparam [WORD_ADDR_W-1:0] A_CNT_TIMEOUT = REG_CNT_TIMEOUT[11:2];
   localparam [WORD_ADDR_W-1:0] A_CNT_RETRY = REG_CNT_RETRY[11:2];
   localparam [WORD_ADDR_W-1:0] A_CNT_RESTART = REG_CNT_RESTART[11:2];
+  localparam [WORD_ADDR_W-1:0] A_CNT_FALLBACK = REG_CNT_FALLBACK[11:2];
 
   // RESET VALUES
   localparam [3:0] BUILD_WORDS = FRAME_WORDS[3:0];
@@ -226,10 +231,12 @@ module blt_regs_config #(
   reg  [                  15:0] fault_slots_q;
   reg  [                   3:0] lock_good_q;
   reg  [                   3:0] loss_bad_q;
+  reg  [                  15:0] fallback_slots_q;
   reg  [        COEF_BUS_W-1:0] tap_min_q;
   reg  [        COEF_BUS_W-1:0] tap_max_q;
   reg  [             SUM_W-1:0] sum_max_q;
   reg  [PRESETS*COEF_BUS_W-1:0] presets_q;
+  reg  [        COEF_BUS_W-1:0] recovery_q;
   reg  [                   4:0] exp_n_q;
   reg  [                   1:0] dwell_scale_q;
   reg  [                   7:0] settle_q;
@@ -243,35 +250,37 @@ module blt_regs_config #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      auto_q          <= 1'b0;
-      climb_en_q      <= 1'b1;
-      fault_en_q      <= 1'b0;
-      bg_en_q         <= 1'b0;
-      ctrl_start_q    <= 1'b0;
-      ctrl_restart_q  <= 1'b0;
-      ctrl_stop_q     <= 1'b0;
-      max_restarts_q  <= 4'd8;
-      train_timeout_q <= 16'd64;
-      lock_timeout_q  <= 16'd256;
-      req_timeout_q   <= 16'd32;
-      req_retries_q   <= 4'd3;
-      hold_min_q      <= 8'd8;
-      blind_slots_q   <= 8'd8;
-      wait_slots_q    <= 8'd16;
-      done_timeout_q  <= 16'd4096;
-      fault_slots_q   <= 16'd16;
-      lock_good_q     <= 4'd3;
-      loss_bad_q      <= 4'd4;
-      tap_min_q       <= TAP_MIN_INIT;
-      tap_max_q       <= TAP_MAX_INIT;
-      sum_max_q       <= SUM_MAX_INIT;
-      presets_q       <= PRESETS_INIT;
-      exp_n_q         <= 5'd10;
-      dwell_scale_q   <= 2'd0;
-      settle_q        <= 8'd16;
-      lane_mask_q     <= {EYE_GROUPS{1'b1}};
-      win_budget_q    <= 8'd80;
-      hs_budget_q     <= 10'd250;
+      auto_q           <= 1'b0;
+      climb_en_q       <= 1'b1;
+      fault_en_q       <= 1'b0;
+      bg_en_q          <= 1'b0;
+      ctrl_start_q     <= 1'b0;
+      ctrl_restart_q   <= 1'b0;
+      ctrl_stop_q      <= 1'b0;
+      max_restarts_q   <= 4'd8;
+      train_timeout_q  <= 16'd64;
+      lock_timeout_q   <= 16'd256;
+      req_timeout_q    <= 16'd32;
+      req_retries_q    <= 4'd3;
+      hold_min_q       <= 8'd8;
+      blind_slots_q    <= 8'd8;
+      wait_slots_q     <= 8'd16;
+      done_timeout_q   <= 16'd4096;
+      fault_slots_q    <= 16'd16;
+      lock_good_q      <= 4'd3;
+      loss_bad_q       <= 4'd4;
+      fallback_slots_q <= FALLBACK_SLOTS_INIT;
+      tap_min_q        <= TAP_MIN_INIT;
+      tap_max_q        <= TAP_MAX_INIT;
+      sum_max_q        <= SUM_MAX_INIT;
+      presets_q        <= PRESETS_INIT;
+      recovery_q       <= RECOVERY_PRESET_INIT;
+      exp_n_q          <= 5'd10;
+      dwell_scale_q    <= 2'd0;
+      settle_q         <= 8'd16;
+      lane_mask_q      <= {EYE_GROUPS{1'b1}};
+      win_budget_q     <= 8'd80;
+      hs_budget_q      <= 10'd250;
     end else begin
       ctrl_stop_q    <= wr_ctrl & pwdata[CTRL_STOP];
       ctrl_restart_q <= wr_ctrl & pwdata[CTRL_RESTART] & ~pwdata[CTRL_STOP];
@@ -286,9 +295,9 @@ module blt_regs_config #(
 
       if (write_ok) begin
         case (word)
-          A_RESTART_CFG: max_restarts_q <= pwdata[3:0];
-          A_TRAIN_TIMER: train_timeout_q <= pwdata[15:0];
-          A_LOCK_TIMER:  lock_timeout_q <= pwdata[15:0];
+          A_RESTART_CFG:     max_restarts_q <= pwdata[3:0];
+          A_TRAIN_TIMER:     train_timeout_q <= pwdata[15:0];
+          A_LOCK_TIMER:      lock_timeout_q <= pwdata[15:0];
           A_REQ_TIMER: begin
             req_timeout_q <= pwdata[15:0];
             req_retries_q <= pwdata[19:16];
@@ -298,12 +307,13 @@ module blt_regs_config #(
             blind_slots_q <= pwdata[15:8];
             wait_slots_q  <= pwdata[23:16];
           end
-          A_DONE_TIMER:  done_timeout_q <= pwdata[15:0];
-          A_FAULT_TIMER: fault_slots_q <= pwdata[15:0];
+          A_DONE_TIMER:      done_timeout_q <= pwdata[15:0];
+          A_FAULT_TIMER:     fault_slots_q <= pwdata[15:0];
           A_LOCK_CFG: begin
             lock_good_q <= pwdata[3:0];
             loss_bad_q  <= pwdata[7:4];
           end
+          A_FALLBACK_CFG:    fallback_slots_q <= pwdata[15:0];
           A_TAP_LIMIT0: begin
             tap_min_q[TAP_CM2*COEF_W+:COEF_W] <= pwdata[6:0];
             tap_max_q[TAP_CM2*COEF_W+:COEF_W] <= pwdata[14:8];
@@ -320,17 +330,18 @@ module blt_regs_config #(
             tap_min_q[TAP_CP1*COEF_W+:COEF_W] <= pwdata[6:0];
             tap_max_q[TAP_CP1*COEF_W+:COEF_W] <= pwdata[14:8];
           end
-          A_SUM_LIMIT:   sum_max_q <= pwdata[SUM_W-1:0];
-          A_PRESET0:     presets_q[0*COEF_BUS_W+:COEF_BUS_W] <= unpack_coef(pwdata);
-          A_PRESET1:     presets_q[1*COEF_BUS_W+:COEF_BUS_W] <= unpack_coef(pwdata);
-          A_PRESET2:     presets_q[2*COEF_BUS_W+:COEF_BUS_W] <= unpack_coef(pwdata);
-          A_PRESET3:     presets_q[3*COEF_BUS_W+:COEF_BUS_W] <= unpack_coef(pwdata);
+          A_SUM_LIMIT:       sum_max_q <= pwdata[SUM_W-1:0];
+          A_PRESET0:         presets_q[0*COEF_BUS_W+:COEF_BUS_W] <= unpack_coef(pwdata);
+          A_PRESET1:         presets_q[1*COEF_BUS_W+:COEF_BUS_W] <= unpack_coef(pwdata);
+          A_PRESET2:         presets_q[2*COEF_BUS_W+:COEF_BUS_W] <= unpack_coef(pwdata);
+          A_PRESET3:         presets_q[3*COEF_BUS_W+:COEF_BUS_W] <= unpack_coef(pwdata);
+          A_RECOVERY_PRESET: recovery_q <= unpack_coef(pwdata);
           A_EYE_CFG: begin
             exp_n_q       <= pwdata[4:0];
             dwell_scale_q <= pwdata[9:8];
             settle_q      <= pwdata[23:16];
           end
-          A_EYE_MASK:    lane_mask_q <= pwdata[EYE_GROUPS-1:0];
+          A_EYE_MASK:        lane_mask_q <= pwdata[EYE_GROUPS-1:0];
           A_HCL_CFG: begin
             win_budget_q <= pwdata[7:0];
             hs_budget_q  <= pwdata[17:8];
@@ -442,11 +453,13 @@ module blt_regs_config #(
       mapped_words[A_DONE_TIMER[5:0]] = 1'b1;
       mapped_words[A_FAULT_TIMER[5:0]] = 1'b1;
       mapped_words[A_LOCK_CFG[5:0]] = 1'b1;
+      mapped_words[A_FALLBACK_CFG[5:0]] = 1'b1;
       mapped_words[A_TAP_LIMIT0[5:0]] = 1'b1;
       mapped_words[A_TAP_LIMIT1[5:0]] = 1'b1;
       mapped_words[A_TAP_LIMIT2[5:0]] = 1'b1;
       mapped_words[A_TAP_LIMIT3[5:0]] = 1'b1;
       mapped_words[A_SUM_LIMIT[5:0]] = 1'b1;
+      mapped_words[A_RECOVERY_PRESET[5:0]] = 1'b1;
       mapped_words[A_PRESET0[5:0]] = 1'b1;
       mapped_words[A_PRESET1[5:0]] = 1'b1;
       mapped_words[A_PRESET2[5:0]] = 1'b1;
@@ -478,6 +491,7 @@ module blt_regs_config #(
       mapped_words[A_CNT_TIMEOUT[5:0]] = 1'b1;
       mapped_words[A_CNT_RETRY[5:0]] = 1'b1;
       mapped_words[A_CNT_RESTART[5:0]] = 1'b1;
+      mapped_words[A_CNT_FALLBACK[5:0]] = 1'b1;
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -528,6 +542,7 @@ module blt_regs_config #(
     read_data = read_data | pick(word_hot_q[A_DONE_TIMER[5:0]], {16'd0, done_timeout_q});
     read_data = read_data | pick(word_hot_q[A_FAULT_TIMER[5:0]], {16'd0, fault_slots_q});
     read_data = read_data | pick(word_hot_q[A_LOCK_CFG[5:0]], {24'd0, loss_bad_q, lock_good_q});
+    read_data = read_data | pick(word_hot_q[A_FALLBACK_CFG[5:0]], {16'd0, fallback_slots_q});
     read_data = read_data | pick(
       word_hot_q[A_TAP_LIMIT0[5:0]],
       pack_limit(
@@ -549,6 +564,7 @@ module blt_regs_config #(
         tap_min_q[TAP_CP1*COEF_W+:COEF_W], tap_max_q[TAP_CP1*COEF_W+:COEF_W])
     );
     read_data = read_data | pick(word_hot_q[A_SUM_LIMIT[5:0]], {23'd0, sum_max_q});
+    read_data = read_data | pick(word_hot_q[A_RECOVERY_PRESET[5:0]], pack_coef(recovery_q));
     read_data = read_data |
         pick(word_hot_q[A_PRESET0[5:0]], pack_coef(presets_q[0*COEF_BUS_W+:COEF_BUS_W]));
     read_data = read_data |
@@ -610,6 +626,8 @@ module blt_regs_config #(
     read_data = read_data | pick(word_hot_q[A_CNT_RETRY[5:0]], {16'd0, cnt_value[5*CNT_W+:CNT_W]});
     read_data = read_data |
         pick(word_hot_q[A_CNT_RESTART[5:0]], {16'd0, cnt_value[6*CNT_W+:CNT_W]});
+    read_data = read_data |
+        pick(word_hot_q[A_CNT_FALLBACK[5:0]], {16'd0, cnt_value[7*CNT_W+:CNT_W]});
   end
 
   assign mapped    = |(word_hot_q & MAPPED_WORDS);
@@ -650,10 +668,12 @@ module blt_regs_config #(
   assign cfg_fault_slots = fault_slots_q;
   assign cfg_lock_good = lock_good_q;
   assign cfg_loss_bad = loss_bad_q;
+  assign cfg_fallback_slots = fallback_slots_q;
   assign cfg_tap_min = tap_min_q;
   assign cfg_tap_max = tap_max_q;
   assign cfg_sum_max = sum_max_q;
   assign cfg_presets = presets_q;
+  assign cfg_recovery = recovery_q;
   assign cfg_exp_n = exp_n_q;
   assign cfg_dwell_scale = dwell_scale_q;
   assign cfg_settle = settle_q;

@@ -19,7 +19,7 @@ module blt_regs_status #(
     output wire [  2:0] sw_result,
     output wire         sw_go_ok,
     output wire         eye_start_ok,
-    output wire [111:0] cnt_value,
+    output wire [127:0] cnt_value,
     output wire [ 31:0] rx_fields,
     output wire [  6:0] bg_threshold,
     output wire [ 15:0] bg_interval,
@@ -40,6 +40,7 @@ module blt_regs_status #(
     input  wire         sup_mission_entered,
     input  wire         sup_failed_entered,
     input  wire         sup_restart_pulse,
+    input  wire         rsp_fallback,
     // deframer
     input  wire         dfr_frame_good,
     input  wire [ 15:0] dfr_rx_req_field,
@@ -67,7 +68,7 @@ module blt_regs_status #(
   `include "blt_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer COUNTERS = 7;
+  localparam integer COUNTERS = 8;
   localparam integer CNT_W = 16;
   localparam integer WORD_ADDR_W = APB_ADDR_W - 2;
 
@@ -251,6 +252,7 @@ module blt_regs_status #(
   wire [COUNTERS-1:0] cnt_inc;
 
   assign cnt_inc = {
+    rsp_fallback,
     sup_restart_pulse,
     req_retry_pulse,
     req_timeout_pulse,

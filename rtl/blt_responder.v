@@ -8,9 +8,14 @@ module blt_responder (
     input  wire [ 27:0] cfg_tap_max,
     input  wire [  8:0] cfg_sum_max,
     input  wire [111:0] cfg_presets,
+    input  wire         count_enable,
+    input  wire         slot_tick,
+    input  wire [ 15:0] cfg_fallback_slots,
+    input  wire [ 27:0] cfg_recovery,
     output wire [ 27:0] coef,
     output wire         coef_valid,
-    output wire [  7:0] tap_status
+    output wire [  7:0] tap_status,
+    output wire         fallback
 );
 
   // The shared constants are not all used in every unit.
@@ -61,6 +66,42 @@ module blt_responder (
     end
   end
 
+  // FALLBACK COUNT
+  // Slots since the last good frame, counted in training and failed. The count
+  // saturates, and the done flag keeps a fallback to one per silent spell
+  // even when FALLBACK_SLOTS is written below the count.
+  localparam integer FALLBACK_W = 16;
+
+  reg  [FALLBACK_W-1:0] fallback_count_q;
+  reg                   fallback_done_q;
+  reg                   fallback_s1;
+  wire                  fallback_due;
+
+  assign fallback_due = count_enable && slot_tick && !frame_good && !fallback_done_q &&
+      (cfg_fallback_slots != {FALLBACK_W{1'b0}}) &&
+      (fallback_count_q + 1'b1 >= {1'b0, cfg_fallback_slots});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fallback_count_q <= {FALLBACK_W{1'b0}};
+      fallback_done_q  <= 1'b0;
+      fallback_s1      <= 1'b0;
+    end else begin
+      fallback_s1 <= fallback_due;
+      if (!count_enable || frame_good) begin
+        fallback_count_q <= {FALLBACK_W{1'b0}};
+        fallback_done_q  <= 1'b0;
+      end else if (slot_tick) begin
+        if (fallback_count_q != {FALLBACK_W{1'b1}}) begin
+          fallback_count_q <= fallback_count_q + 1'b1;
+        end
+        if (fallback_due) begin
+          fallback_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
   // STAGE 1, EDGES
   reg                valid_s1;
   reg  [LEVEL_W-1:0] level_s1;
@@ -105,13 +146,14 @@ module blt_responder (
   reg  [COEF_BUS_W-1:0] coef_q;
   reg                   valid_q;
   reg  [   LEVEL_W-1:0] status_q;
+  reg                   held_q;  // steps refused after a fallback until a preset
   reg  [     SUM_W-1:0] sum_q;  // magnitude sum, one cycle behind coef_q
   reg  [     FLAGS-1:0] headroom_q;  // bit SPAN+d: sum_q + d >= SUM_MAX
 
   // STAGE 2, STEPS IN TAP ORDER
   // The running magnitude change selects a precomputed headroom flag, so the
   // chain through the four taps is a few small muxes and no adder on the sum.
-  wire [   DELTA_W-1:0] delta                                            [0:TAPS];
+  wire [   DELTA_W-1:0] delta                                                    [0:TAPS];
   wire [COEF_BUS_W-1:0] coef_next;
   wire [   LEVEL_W-1:0] status_next;
 
@@ -129,7 +171,8 @@ module blt_responder (
       wire sum_full = headroom_q[flag_index];
       wire at_limit = increment ? (value >= limit_max) : (value <= limit_min);
       wire refused = at_limit || (raise && sum_full);
-      wire step = valid_s1 && !preset_s1 && edge_s1[tap] && valid_q && (level != REQ_HOLD);
+      wire step = valid_s1 && !preset_s1 && edge_s1[tap] && valid_q && !held_q &&
+          (level != REQ_HOLD);
       wire applied = step && !refused;
       reg [COEF_W-1:0] value_next;
       reg [1:0] status_tap;
@@ -177,14 +220,25 @@ module blt_responder (
     end
   endgenerate
 
+  // A fallback and a frame never meet in stage 2, because a frame-good pulse
+  // in the slot tick cycle holds the fallback off.
+  wire preset_served = valid_s1 && preset_s1 && preset_edge_s1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coef_q   <= {COEF_BUS_W{1'b0}};
       valid_q  <= 1'b0;
+      held_q   <= 1'b0;
+      status_q <= {LEVEL_W{1'b0}};
+    end else if (fallback_s1) begin
+      coef_q   <= cfg_recovery;
+      valid_q  <= 1'b1;
+      held_q   <= 1'b1;
       status_q <= {LEVEL_W{1'b0}};
     end else if (valid_s1) begin
       coef_q   <= coef_next;
-      valid_q  <= valid_q || (preset_s1 && preset_edge_s1);
+      valid_q  <= valid_q || preset_served;
+      held_q   <= held_q && !preset_served;
       status_q <= status_next;
     end
   end
@@ -229,5 +283,6 @@ module blt_responder (
   assign coef       = coef_q;
   assign coef_valid = valid_q;
   assign tap_status = status_q;
+  assign fallback   = fallback_s1;
 
 endmodule

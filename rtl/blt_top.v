@@ -116,6 +116,8 @@ module blt_top #(
   wire [        COEF_BUS_W-1:0] blt_rsp_coef;
   wire                          blt_rsp_coef_valid;
   wire [                   7:0] blt_rsp_tap_status;
+  wire                          blt_rsp_fallback;
+  wire                          blt_rsp_count_enable;
 
   wire                          blt_req_cmd_valid;
   wire [                   1:0] blt_req_cmd_type;
@@ -167,6 +169,8 @@ module blt_top #(
   wire [           TIMER_W-1:0] blt_reg_cfg_fault_slots;
   wire [                   3:0] blt_reg_cfg_lock_good;
   wire [                   3:0] blt_reg_cfg_loss_bad;
+  wire [           TIMER_W-1:0] blt_reg_cfg_fallback_slots;
+  wire [        COEF_BUS_W-1:0] blt_reg_cfg_recovery;
   wire [        COEF_BUS_W-1:0] blt_reg_cfg_tap_min;
   wire [        COEF_BUS_W-1:0] blt_reg_cfg_tap_max;
   wire [             SUM_W-1:0] blt_reg_cfg_sum_max;
@@ -349,18 +353,26 @@ module blt_top #(
   );
 
   // RESPONDER
+  // The fallback count runs in training and failed.
+  assign blt_rsp_count_enable = (blt_sup_state == SUP_TRAIN) || (blt_sup_state == SUP_FAILED);
+
   blt_responder u_responder (
-      .clk         (rx_clk),
-      .rst_n       (rx_rst_sync_n),
-      .frame_good  (blt_dfr_frame_good),
-      .rx_req_field(blt_dfr_rx_req_field),
-      .cfg_tap_min (blt_reg_cfg_tap_min),
-      .cfg_tap_max (blt_reg_cfg_tap_max),
-      .cfg_sum_max (blt_reg_cfg_sum_max),
-      .cfg_presets (blt_reg_cfg_presets),
-      .coef        (blt_rsp_coef),
-      .coef_valid  (blt_rsp_coef_valid),
-      .tap_status  (blt_rsp_tap_status)
+      .clk               (rx_clk),
+      .rst_n             (rx_rst_sync_n),
+      .frame_good        (blt_dfr_frame_good),
+      .rx_req_field      (blt_dfr_rx_req_field),
+      .cfg_tap_min       (blt_reg_cfg_tap_min),
+      .cfg_tap_max       (blt_reg_cfg_tap_max),
+      .cfg_sum_max       (blt_reg_cfg_sum_max),
+      .cfg_presets       (blt_reg_cfg_presets),
+      .count_enable      (blt_rsp_count_enable),
+      .slot_tick         (blt_sup_slot_tick),
+      .cfg_fallback_slots(blt_reg_cfg_fallback_slots),
+      .cfg_recovery      (blt_reg_cfg_recovery),
+      .coef              (blt_rsp_coef),
+      .coef_valid        (blt_rsp_coef_valid),
+      .tap_status        (blt_rsp_tap_status),
+      .fallback          (blt_rsp_fallback)
   );
 
   // REQUEST ENGINE
@@ -536,10 +548,12 @@ module blt_top #(
       .cfg_fault_slots    (blt_reg_cfg_fault_slots),
       .cfg_lock_good      (blt_reg_cfg_lock_good),
       .cfg_loss_bad       (blt_reg_cfg_loss_bad),
+      .cfg_fallback_slots (blt_reg_cfg_fallback_slots),
       .cfg_tap_min        (blt_reg_cfg_tap_min),
       .cfg_tap_max        (blt_reg_cfg_tap_max),
       .cfg_sum_max        (blt_reg_cfg_sum_max),
       .cfg_presets        (blt_reg_cfg_presets),
+      .cfg_recovery       (blt_reg_cfg_recovery),
       .cfg_exp_n          (blt_reg_cfg_exp_n),
       .cfg_dwell_scale    (blt_reg_cfg_dwell_scale),
       .cfg_settle         (blt_reg_cfg_settle),
@@ -564,6 +578,7 @@ module blt_top #(
       .sup_mission_entered(blt_sup_mission_entered),
       .sup_failed_entered (blt_sup_failed_entered),
       .sup_restart_pulse  (blt_sup_restart_pulse),
+      .rsp_fallback       (blt_rsp_fallback),
       .sup_local_ready    (blt_sup_local_ready),
       .dfr_locked         (blt_dfr_locked),
       .dfr_frame_good     (blt_dfr_frame_good),

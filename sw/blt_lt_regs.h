@@ -18,8 +18,10 @@
 #define BLT_DONE_TIMER        0x030u
 #define BLT_FAULT_TIMER       0x034u
 #define BLT_LOCK_CFG          0x038u
+#define BLT_FALLBACK_CFG      0x03Cu
 #define BLT_TAP_LIMIT(t)      (0x040u + 4u * (uint32_t)(t))
 #define BLT_SUM_LIMIT         0x050u
+#define BLT_RECOVERY_PRESET   0x054u
 #define BLT_PRESET(p)         (0x060u + 4u * (uint32_t)(p))
 #define BLT_LOCAL_COEF        0x070u
 #define BLT_LOCAL_STS         0x074u
@@ -46,6 +48,7 @@
 #define BLT_CNT_TIMEOUT       0x0E0u
 #define BLT_CNT_RETRY         0x0E4u
 #define BLT_CNT_RESTART       0x0E8u
+#define BLT_CNT_FALLBACK      0x0ECu
 
 #define BLT_TAP_CM2           0u
 #define BLT_TAP_CM1           1u
@@ -189,6 +192,11 @@
 #define BLT_LOCK_CFG_LOSS_MASK       0xFu
 #define BLT_LOCK_CFG_RESET           0x00000043u
 
+/* FALLBACK_CFG, 0 turns the fallback off */
+#define BLT_FALLBACK_CFG_SLOTS_SHIFT 0
+#define BLT_FALLBACK_CFG_SLOTS_MASK  0xFFFFu
+#define BLT_FALLBACK_CFG_RESET       0x00000600u
+
 /* TAP_LIMIT0..3, two's complement codes */
 #define BLT_TAP_LIMIT_MIN_SHIFT      0
 #define BLT_TAP_LIMIT_MIN_MASK       0x7Fu
@@ -217,6 +225,7 @@
 #define BLT_PRESET1_RESET            0x00287A00u   /* 0, -6, 40, 0 */
 #define BLT_PRESET2_RESET            0x7E227600u   /* 0, -10, 34, -2 */
 #define BLT_PRESET3_RESET            0x7C1E7402u   /* 2, -12, 30, -4 */
+#define BLT_RECOVERY_PRESET_RESET    0x7C1E7402u   /* 2, -12, 30, -4 */
 
 /* LOCAL_STS */
 #define BLT_LOCAL_STS_TAPS_SHIFT     0

@@ -6,9 +6,14 @@ module blt_responder_checker (
     input logic [27:0] cfg_tap_min,
     input logic [27:0] cfg_tap_max,
     input logic [ 8:0] cfg_sum_max,
+    input logic        count_enable,
+    input logic        slot_tick,
+    input logic [15:0] cfg_fallback_slots,
+    input logic [27:0] cfg_recovery,
     input logic [27:0] coef,
     input logic        coef_valid,
-    input logic [ 7:0] tap_status
+    input logic [ 7:0] tap_status,
+    input logic        fallback
 );
 
   localparam logic [1:0] STS_NOT_UPD = 2'b00;
@@ -84,6 +89,52 @@ module blt_responder_checker (
     else coef_q <= coef;
   end
 
+  // FALLBACK
+  // Own count of silent slots, the spent flag of the silent spell, and the
+  // refusal that lasts from a fallback to the next served preset.
+  logic [16:0] silent_q;
+  logic        spent_q;
+  logic        held_q;
+  logic        fallback_s2;
+  logic        due;
+
+  assign due = count_enable && slot_tick && !frame_good && !spent_q && cfg_fallback_slots != 16'd0 &&
+      silent_q + 17'd1 >= {1'b0, cfg_fallback_slots};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      silent_q    <= 17'd0;
+      spent_q     <= 1'b0;
+      held_q      <= 1'b0;
+      fallback_s2 <= 1'b0;
+    end else begin
+      fallback_s2 <= fallback;
+      if (!count_enable || frame_good) begin
+        silent_q <= 17'd0;
+        spent_q  <= 1'b0;
+      end else begin
+        if (slot_tick && silent_q != 17'hFFFF) silent_q <= silent_q + 17'd1;
+        if (fallback) spent_q <= 1'b1;
+      end
+      if (fallback_s2) held_q <= 1'b1;
+      else if (preset_s2) held_q <= 1'b0;
+    end
+  end
+
+  a_fallback_only_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) fallback |-> $past(due));
+
+  a_fallback_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) due |=> fallback);
+
+  a_one_fallback_per_silence :
+  assert property (@(posedge clk) disable iff (!rst_n) fallback |-> !spent_q);
+
+  a_fallback_loads_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n) fallback |=> coef == $past(
+      cfg_recovery
+  ) && coef_valid && tap_status == 8'h00);
+
   logic [3:0] stepped;
   logic [3:0] moved;
   int running[0:4];
@@ -94,7 +145,7 @@ module blt_responder_checker (
     for (int tap = 0; tap < 4; tap++) running[0] += magnitude(value(coef_q, tap));
     for (int tap = 0; tap < 4; tap++) begin
       moved[tap] = coef[7*tap+:7] != coef_q[7*tap+:7];
-      stepped[tap] = moved[tap] && !preset_s2;
+      stepped[tap] = moved[tap] && !preset_s2 && !fallback_s2;
       sum_full[tap] = running[tap] >= int'(cfg_sum_max);
       running[tap+1] = running[tap] + magnitude(value(coef, tap)) - magnitude(value(coef_q, tap));
     end
@@ -121,7 +172,7 @@ module blt_responder_checker (
   assert property (@(posedge clk) disable iff (!rst_n) steps_taken <= edges_offered);
 
   a_no_change_between_frames :
-  assert property (@(posedge clk) disable iff (!rst_n) !good_s2 |-> coef == coef_q &&
+  assert property (@(posedge clk) disable iff (!rst_n) !good_s2 && !fallback_s2 |-> coef == coef_q &&
       tap_status == $past(
       tap_status
   ) && coef_valid == $past(
@@ -183,20 +234,28 @@ module blt_responder_checker (
     end
   endgenerate
 
+  a_no_step_until_preset :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> stepped == 4'h0);
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({coef, coef_valid, tap_status}));
 
 endmodule
 
 bind blt_responder blt_responder_checker u_blt_responder_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .frame_good  (frame_good),
-    .rx_req_field(rx_req_field),
-    .cfg_tap_min (cfg_tap_min),
-    .cfg_tap_max (cfg_tap_max),
-    .cfg_sum_max (cfg_sum_max),
-    .coef        (coef),
-    .coef_valid  (coef_valid),
-    .tap_status  (tap_status)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .frame_good        (frame_good),
+    .rx_req_field      (rx_req_field),
+    .cfg_tap_min       (cfg_tap_min),
+    .cfg_tap_max       (cfg_tap_max),
+    .cfg_sum_max       (cfg_sum_max),
+    .count_enable      (count_enable),
+    .slot_tick         (slot_tick),
+    .cfg_fallback_slots(cfg_fallback_slots),
+    .cfg_recovery      (cfg_recovery),
+    .coef              (coef),
+    .coef_valid        (coef_valid),
+    .tap_status        (tap_status),
+    .fallback          (fallback)
 );

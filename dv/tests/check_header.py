@@ -162,6 +162,7 @@ FIELDS = {
     "FAULT_TIMER": ("FAULT_TIMER", "FAULT_SLOTS"),
     "LOCK_CFG_GOOD": ("LOCK_CFG", "LOCK_GOOD"),
     "LOCK_CFG_LOSS": ("LOCK_CFG", "LOSS_BAD"),
+    "FALLBACK_CFG_SLOTS": ("FALLBACK_CFG", "FALLBACK_SLOTS"),
     "TAP_LIMIT_MIN": ("TAP_LIMIT", "minimum"),
     "TAP_LIMIT_MAX": ("TAP_LIMIT", "maximum"),
     "SUM_LIMIT": ("SUM_LIMIT", "SUM_MAX"),
@@ -273,7 +274,8 @@ def reset_from_fields(text):
 def check_resets(spec, header, include):
     expected = {}
     for name in ["CTRL", "IRQ_ENABLE", "RESTART_CFG", "TRAIN_TIMER", "LOCK_TIMER", "REQ_TIMER", "HOLD_CFG",
-                 "DONE_TIMER", "FAULT_TIMER", "LOCK_CFG", "SUM_LIMIT", "EYE_CFG", "HCL_CFG", "BG_CFG"]:
+                 "DONE_TIMER", "FAULT_TIMER", "LOCK_CFG", "FALLBACK_CFG", "SUM_LIMIT", "EYE_CFG", "HCL_CFG",
+                 "BG_CFG"]:
         expected[name] = reset_from_fields(spec[name]["text"])
     # IRQ_ENABLE gives "same bits (0)"
     expected["IRQ_ENABLE"] = 0
@@ -288,6 +290,18 @@ def check_resets(spec, header, include):
     for row in presets:
         index, taps = int(row[0]), [int(v) for v in row[1:5]]
         expected[f"PRESET{index}"] = sum(code7(v) << (8 * t) for t, v in enumerate(taps))
+
+    # RECOVERY_PRESET gives its reset word and the four codes it packs
+    recovery = re.search(r"\((0x[0-9A-F]{8}):\s*(-?\d+),\s*(-?\d+),\s*(-?\d+),\s*(-?\d+)\)",
+                         spec["RECOVERY_PRESET"]["text"])
+    if recovery is None:
+        fail("RECOVERY_PRESET: no reset value in the specification")
+    else:
+        word = int(recovery.group(1), 16)
+        packed = sum(code7(int(recovery.group(2 + t))) << (8 * t) for t in range(4))
+        if word != packed:
+            fail(f"RECOVERY_PRESET: specification word {word:#010x} does not pack its codes ({packed:#010x})")
+        expected["RECOVERY_PRESET"] = word
 
     for name, value in expected.items():
         got = c_value(header.get(f"BLT_{name}_RESET", "none"))

@@ -62,11 +62,13 @@ function automatic void build_table();
   add_reg("DONE_TIMER",  12'h030, RW,  32'h0000_FFFF, 32'h0000_1000, 32'hFFFF_FFFF);
   add_reg("FAULT_TIMER", 12'h034, RW,  32'h0000_FFFF, 32'h0000_0010, 32'hFFFF_FFFF);
   add_reg("LOCK_CFG",    12'h038, RW,  32'h0000_00FF, 32'h0000_0043, 32'hFFFF_FFFF);
+  add_reg("FALLBACK_CFG", 12'h03C, RW, 32'h0000_FFFF, 32'h0000_0600, 32'hFFFF_FFFF);
   add_reg("TAP_LIMIT0",  12'h040, RW,  32'h0000_7F7F, 32'h0000_0878, 32'hFFFF_FFFF);
   add_reg("TAP_LIMIT1",  12'h044, RW,  32'h0000_7F7F, 32'h0000_086C, 32'hFFFF_FFFF);
   add_reg("TAP_LIMIT2",  12'h048, RW,  32'h0000_7F7F, 32'h0000_3010, 32'hFFFF_FFFF);
   add_reg("TAP_LIMIT3",  12'h04C, RW,  32'h0000_7F7F, 32'h0000_086C, 32'hFFFF_FFFF);
   add_reg("SUM_LIMIT",   12'h050, RW,  32'h0000_01FF, 32'h0000_0030, 32'hFFFF_FFFF);
+  add_reg("RECOVERY_PRESET", 12'h054, RW, 32'h7F7F_7F7F, 32'h7C1E_7402, 32'hFFFF_FFFF);
   add_reg("PRESET0",     12'h060, RW,  32'h7F7F_7F7F, 32'h0028_0000, 32'hFFFF_FFFF);
   add_reg("PRESET1",     12'h064, RW,  32'h7F7F_7F7F, 32'h0028_7A00, 32'hFFFF_FFFF);
   add_reg("PRESET2",     12'h068, RW,  32'h7F7F_7F7F, 32'h7E22_7600, 32'hFFFF_FFFF);
@@ -98,6 +100,7 @@ function automatic void build_table();
   add_reg("CNT_TIMEOUT", 12'h0E0, RC,  32'h0,        32'h0,         32'hFFFF_FFFF);
   add_reg("CNT_RETRY",   12'h0E4, RC,  32'h0,        32'h0,         32'hFFFF_FFFF);
   add_reg("CNT_RESTART", 12'h0E8, RC,  32'h0,        32'h0,         32'hFFFF_FFFF);
+  add_reg("CNT_FALLBACK", 12'h0EC, RC, 32'h0,        32'h0,         32'hFFFF_FFFF);
 
   // a left-out background monitor reads 0 throughout
   if (BG_MONITOR == 0)
@@ -305,8 +308,7 @@ task automatic test_reg_access();
   compare_snapshot(saved, "a write to a read-only register");
 
   // unmapped offsets
-  unmapped = {12'h01C, 12'h03C, 12'h054, 12'h058, 12'h05C, 12'h088, 12'h08C, 12'h0C8, 12'h0CC, 12'h0EC, 12'h0F0,
-              12'h0FC, 12'h100, 12'h200, 12'h400, 12'h800, 12'hFFC};
+  unmapped = {12'h01C, 12'h058, 12'h05C, 12'h088, 12'h08C, 12'h0C8, 12'h0CC, 12'h0F0, 12'h0FC, 12'h100, 12'h200, 12'h400, 12'h800, 12'hFFC};
   for (int k = 0; k < 12; k++) unmapped.push_back(12'(($urandom_range(0, 1023)) << 2));
   snapshot(saved);
   foreach (unmapped[i]) begin

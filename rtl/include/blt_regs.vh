@@ -17,8 +17,10 @@ localparam [11:0] REG_HOLD_CFG    = 12'h02C;
 localparam [11:0] REG_DONE_TIMER  = 12'h030;
 localparam [11:0] REG_FAULT_TIMER = 12'h034;
 localparam [11:0] REG_LOCK_CFG    = 12'h038;
+localparam [11:0] REG_FALLBACK_CFG = 12'h03C;
 localparam [11:0] REG_TAP_LIMIT0  = 12'h040;          // one word per tap, 0x040 to 0x04C
 localparam [11:0] REG_SUM_LIMIT   = 12'h050;
+localparam [11:0] REG_RECOVERY_PRESET = 12'h054;
 localparam [11:0] REG_PRESET0     = 12'h060;          // one word per preset, 0x060 to 0x06C
 localparam [11:0] REG_LOCAL_COEF  = 12'h070;
 localparam [11:0] REG_LOCAL_STS   = 12'h074;
@@ -45,8 +47,13 @@ localparam [11:0] REG_CNT_LOSS    = 12'h0DC;
 localparam [11:0] REG_CNT_TIMEOUT = 12'h0E0;
 localparam [11:0] REG_CNT_RETRY   = 12'h0E4;
 localparam [11:0] REG_CNT_RESTART = 12'h0E8;
+localparam [11:0] REG_CNT_FALLBACK = 12'h0EC;
 
 localparam [31:0] BLT_ID_VALUE    = 32'h424C_5401;    // "BLT", revision 1
+
+// FALLBACK_CFG and RECOVERY_PRESET reset values
+localparam [15:0] FALLBACK_SLOTS_INIT  = 16'd1536;
+localparam [27:0] RECOVERY_PRESET_INIT = {-7'sd4, 7'sd30, -7'sd12, 7'sd2};  // c(+1) .. c(-2)
 
 // CTRL
 localparam integer CTRL_START     = 0;                // write 1: leave idle or failed
