@@ -140,8 +140,8 @@ Third review
    * - R3-2
      - Two parts whose presets break lock in both directions at once: each blind preset needs the other side's broken receiver.
      - high
-     - None yet. Listed in the known issues.
-     - not covered
+     - The responder falls back to RECOVERY_PRESET after FALLBACK_SLOTS slots in training or failed without a good frame. The two-instance test is listed in the known issues.
+     - ``make model`` (lock both ways)
    * - R3-3
      - A receive reset would load the invalid (zero) coefficients into the driver.
      - high
@@ -182,3 +182,35 @@ Third review
      - low
      - The cycle table is corrected.
      - ``reply_latency`` at +200 and -200 ppm
+
+Protocol model of the fallback
+------------------------------
+
+Faults that the handshake model found in earlier texts of the responder's
+fallback.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - PM-1
+     - The fallback set every tap status to updated. The partner's engine in ready sees updated, and its next command takes the fallback as the reply to a request that was never served.
+     - high
+     - The fallback leaves every status not updated.
+     - ``make model``
+   * - PM-2
+     - A tap step that reaches the responder after a fallback is served from the recovery preset. The partner reports the step from the setting it knows and its climber records a wrong offset.
+     - medium
+     - From a fallback until a preset is served, tap edges are refused with the status left not updated. The partner's command times out and its restart begins with a preset.
+     - ``make model``, responder checker (``a_no_step_until_preset``)
+   * - PM-3
+     - With FALLBACK_SLOTS below the partner's longest wait, the fallback's not-updated statuses end a hold that waits after a served request, and the partner reports the request done on the recovery preset.
+     - medium
+     - The specification bounds FALLBACK_SLOTS below by (REQ_RETRIES + 1) x REQ_TIMEOUT slots plus the round trip. The reset value is far above it.
+     - ``make model``
+

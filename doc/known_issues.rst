@@ -8,12 +8,11 @@ listed here with its reason. A test marked ``xfail`` in a test list runs in
 Open design issues
 ------------------
 
-- Two parts whose presets break frame lock in both directions at once cannot
-  recover. Each side's blind preset request needs the other side's receiver,
-  which is the broken one. A responder that loads its own recovery preset
-  after a lock-caused restart without any good frame would break the
-  deadlock, but it changes the protocol and is not built (design review
-  R3-2).
+- Two parts whose presets break frame lock in both directions at once are
+  freed by the responder's fallback to its recovery preset (design review
+  R3-2). The fallback is built and the protocol model shows that the
+  deadlock can always be left, but no test runs two instances back to back
+  yet, so the recovery has not been shown in simulation.
 - Hold repair in layout adds 4,092 buffers (14% of the cell area), about
   70% of them behind the input ports. The minimum input delay of 0 is taken
   from the ideal clock edge, while the registers behind the ports see the
