@@ -136,12 +136,13 @@ sets the named constant and reproduces one counterexample below. The row
 without the fallback also sets ``CHECK_LIVE``, and the first text's row also
 sets ``FALLBACK_STEPS``, because that text served steps too. The default run
 used Rumur's default thread count (8) and ``-O2``, the others one thread and
-``-O1``, all on the shared 8-core build machine with other jobs running.
+``-O1``, all on the shared 8-core build machine with other jobs running. The
+whole ``make model``, with compilation and the pipeline model, took 228 s.
 
 ==========================  =========  =====  ==================================
 configuration               states     time   result
 ==========================  =========  =====  ==================================
-default                     9,120,374  103 s  no error
+default                     9,120,374  103 s  no error (213 s in a later run)
 ``FALLBACK_ON`` false       30,508     3 s    liveness violated (F4)
 ``FALLBACK_UPDATED`` true   48,694     2 s    "status changed in ready" (F1)
 ``FALLBACK_STEPS`` true     1,286,265  104 s  "result taken on a fallback" (F2)
