@@ -13,8 +13,10 @@ READY_BIT = 8
 TAPS = 4
 
 # REGISTER OFFSETS
+REG_FALLBACK_CFG = 0x03C
 REG_TAP_LIMIT0 = 0x040
 REG_SUM_LIMIT = 0x050
+REG_RECOVERY_PRESET = 0x054
 REG_PRESET0 = 0x060
 
 DEFAULT_MIN = [-8, -20, 16, -20]
@@ -26,6 +28,8 @@ DEFAULT_PRESETS = [
     [0, -10, 34, -2],
     [2, -12, 30, -4],
 ]
+DEFAULT_FALLBACK_SLOTS = 1536
+DEFAULT_RECOVERY_PRESET = [2, -12, 30, -4]
 
 CRC_POLY = 0x1021
 CRC_SEED = 0xFFFF
@@ -80,13 +84,19 @@ def to_signed7(value):
 
 
 class Responder:
-    """Serves request fields of good frames against the local coefficients."""
+    """Serves request fields of good frames against the local coefficients.
+
+    slot() ends one frame slot and runs the fallback to the recovery preset.
+    """
 
     def __init__(self):
         self.minimum = list(DEFAULT_MIN)
         self.maximum = list(DEFAULT_MAX)
         self.sum_max = DEFAULT_SUM_MAX
         self.presets = [list(p) for p in DEFAULT_PRESETS]
+        self.fallback_slots = DEFAULT_FALLBACK_SLOTS
+        self.recovery_preset = list(DEFAULT_RECOVERY_PRESET)
+        self.fallbacks = 0
         self.receive_reset()
 
     def receive_reset(self):
@@ -94,6 +104,28 @@ class Responder:
         self.valid = False
         self.statuses = [NOT_UPDATED] * TAPS
         self.last_request = None
+        self.slot_count = 0
+        self.good_in_slot = False
+        self.fallen = False
+
+    def slot(self, counting):
+        """Ends a frame slot. counting is True while the supervisor is in training
+        or failed. Returns True when the responder fell back in this slot."""
+        good = self.good_in_slot
+        self.good_in_slot = False
+        if good or not counting:
+            self.slot_count = 0
+            self.fallen = False
+            return False
+        self.slot_count = min(self.slot_count + 1, 0xFFFF)
+        if self.fallback_slots == 0 or self.fallen or self.slot_count < self.fallback_slots:
+            return False
+        self.coefficients = list(self.recovery_preset)
+        self.valid = True
+        self.statuses = [NOT_UPDATED] * TAPS
+        self.fallen = True
+        self.fallbacks = min(self.fallbacks + 1, 0xFFFF)
+        return True
 
     def read_coefficients(self):
         return list(self.coefficients) if self.valid else [0] * TAPS
@@ -108,6 +140,10 @@ class Responder:
             self.maximum[tap] = to_signed7(data >> 8)
         elif address == REG_SUM_LIMIT:
             self.sum_max = data & 0x1FF
+        elif address == REG_FALLBACK_CFG:
+            self.fallback_slots = data & 0xFFFF
+        elif address == REG_RECOVERY_PRESET:
+            self.recovery_preset = [to_signed7(data >> (8 * t)) for t in range(TAPS)]
         elif REG_PRESET0 <= address < REG_PRESET0 + 16:
             index = (address - REG_PRESET0) // 4
             self.presets[index] = [to_signed7(data >> (8 * t)) for t in range(TAPS)]
@@ -116,6 +152,7 @@ class Responder:
 
     def good_frame(self, request):
         """Applies one good frame and returns the tap statuses."""
+        self.good_in_slot = True
         if self.last_request is None:
             self.last_request = request
             return list(self.statuses)

@@ -178,3 +178,157 @@ def test_every_outcome_is_covered():
             elif words and words[0] == "sw":
                 outcomes.add(int(words[4]))
     assert {hs.NOT_UPDATED, hs.UPDATED, hs.MINIMUM, hs.MAXIMUM, hs.RESULT_FAILED} <= outcomes
+
+
+# FALLBACK TO THE RECOVERY PRESET
+
+def settled(preset):
+    responder = fresh(preset)
+    responder.slot(True)
+    return responder
+
+
+def run_slots(responder, count, training=True):
+    fell = 0
+    for _ in range(count):
+        fell += responder.slot(training)
+    return fell
+
+
+def test_fallback_after_the_slots_without_a_good_frame():
+    responder = settled(preset=1)
+    assert run_slots(responder, hs.DEFAULT_FALLBACK_SLOTS - 1) == 0
+    assert responder.coefficients == hs.DEFAULT_PRESETS[1]
+    assert run_slots(responder, 1) == 1
+    assert responder.coefficients == hs.DEFAULT_RECOVERY_PRESET
+    assert responder.valid
+    assert responder.statuses == [hs.NOT_UPDATED] * 4
+    assert responder.fallbacks == 1
+
+
+def test_fallback_makes_invalid_coefficients_valid():
+    responder = hs.Responder()
+    responder.write_register(hs.REG_FALLBACK_CFG, 3)
+    responder.write_register(hs.REG_RECOVERY_PRESET, hs.preset_word([1, -5, 33, -6]))
+    responder.good_frame(0)
+    responder.slot(True)
+    assert run_slots(responder, 3) == 1
+    assert responder.read_coefficients() == [1, -5, 33, -6]
+    statuses = served(responder, hs.tap_field(hs.TAP_CP1, hs.INC))
+    assert statuses[hs.TAP_CP1] == hs.UPDATED
+    assert responder.read_coefficients() == [1, -5, 33, -5]
+
+
+def test_good_frame_in_the_last_slot_prevents_the_fallback():
+    responder = settled(preset=0)
+    responder.write_register(hs.REG_FALLBACK_CFG, 4)
+    run_slots(responder, 3)
+    responder.good_frame(0)
+    assert run_slots(responder, 1) == 0
+    assert run_slots(responder, 3) == 0
+    assert run_slots(responder, 1) == 1
+
+
+def test_count_held_outside_training():
+    responder = settled(preset=0)
+    responder.write_register(hs.REG_FALLBACK_CFG, 4)
+    run_slots(responder, 3)
+    run_slots(responder, 1, training=False)
+    assert run_slots(responder, 3) == 0
+    assert run_slots(responder, 10, training=False) == 0
+    assert run_slots(responder, 4) == 1
+
+
+def test_no_second_fallback_until_cleared():
+    responder = settled(preset=0)
+    responder.write_register(hs.REG_FALLBACK_CFG, 2)
+    assert run_slots(responder, 50) == 1
+    responder.good_frame(0)
+    responder.slot(True)
+    assert run_slots(responder, 1) == 0
+    assert run_slots(responder, 1) == 1
+    run_slots(responder, 1, training=False)
+    assert run_slots(responder, 2) == 1
+    assert responder.fallbacks == 3
+
+
+def test_zero_slots_turns_the_fallback_off():
+    responder = settled(preset=2)
+    responder.write_register(hs.REG_FALLBACK_CFG, 0)
+    assert run_slots(responder, 70000) == 0
+    assert responder.coefficients == hs.DEFAULT_PRESETS[2]
+
+
+def test_fallback_reports_not_updated_and_a_held_preset_is_not_served_again():
+    responder = settled(preset=0)
+    responder.write_register(hs.REG_FALLBACK_CFG, 1)
+    assert served(responder, hs.preset_field(1)) == [hs.UPDATED] * 4
+    assert run_slots(responder, 2) == 1
+    assert responder.coefficients == hs.DEFAULT_RECOVERY_PRESET
+    assert responder.statuses == [hs.NOT_UPDATED] * 4
+    assert served(responder, hs.preset_field(1)) == [hs.NOT_UPDATED] * 4
+    assert responder.coefficients == hs.DEFAULT_RECOVERY_PRESET
+    assert served(responder, 0) == [hs.NOT_UPDATED] * 4
+    assert served(responder, hs.preset_field(1)) == [hs.UPDATED] * 4
+    assert responder.coefficients == hs.DEFAULT_PRESETS[1]
+
+
+def test_count_past_a_lowered_limit_falls_back_at_the_next_tick():
+    responder = settled(preset=0)
+    assert run_slots(responder, 10) == 0
+    responder.write_register(hs.REG_FALLBACK_CFG, 5)
+    assert run_slots(responder, 1) == 1
+    assert run_slots(responder, 10) == 0
+
+
+def test_first_frame_after_fallback_is_judged_against_the_last_good_frame():
+    responder = settled(preset=0)
+    responder.write_register(hs.REG_FALLBACK_CFG, 1)
+    served(responder, hs.tap_field(hs.TAP_CM1, hs.INC))
+    assert run_slots(responder, 2) == 1
+    recovery = list(hs.DEFAULT_RECOVERY_PRESET)
+    statuses = served(responder, hs.tap_field(hs.TAP_CM1, hs.INC))
+    assert statuses == [hs.NOT_UPDATED] * 4
+    assert responder.coefficients == recovery
+    served(responder, 0)
+    assert run_slots(responder, 2) == 1
+    statuses = served(responder, hs.tap_field(hs.TAP_CM1, hs.INC))
+    recovery[hs.TAP_CM1] += 1
+    assert statuses[hs.TAP_CM1] == hs.UPDATED
+    assert statuses[hs.TAP_CM2] == hs.NOT_UPDATED
+    assert responder.coefficients == recovery
+
+
+def test_receive_reset_clears_the_count():
+    responder = settled(preset=0)
+    responder.write_register(hs.REG_FALLBACK_CFG, 4)
+    run_slots(responder, 3)
+    responder.receive_reset()
+    assert run_slots(responder, 3) == 0
+    assert run_slots(responder, 1) == 1
+
+
+def blocked_link(fallback_slots, slots=4000, blocked=hs.DEFAULT_PRESETS[0]):
+    """Two responders whose coefficients each make the other side's frames unreadable."""
+    sides = [hs.Responder(), hs.Responder()]
+    for side in sides:
+        side.write_register(hs.REG_FALLBACK_CFG, fallback_slots)
+        side.coefficients = list(blocked)
+    for number in range(slots):
+        for side, other in ((sides[0], sides[1]), (sides[1], sides[0])):
+            if other.coefficients != list(blocked):
+                side.good_frame(0)
+        for side in sides:
+            side.slot(True)
+        if all(side.coefficients != list(blocked) for side in sides):
+            return number + 1, sides
+    return None, sides
+
+
+def test_fallback_breaks_the_two_sided_deadlock():
+    slots, sides = blocked_link(hs.DEFAULT_FALLBACK_SLOTS)
+    assert slots == hs.DEFAULT_FALLBACK_SLOTS
+    assert [side.fallbacks for side in sides] == [1, 1]
+    slots, sides = blocked_link(0)
+    assert slots is None
+    assert [side.fallbacks for side in sides] == [0, 0]
