@@ -136,6 +136,17 @@ module blt_partner #(
   realtime           resp_time = 0;
   event              resp_ev;
   bit                retrain_on_frames = 1;
+
+  // fallback to the recovery preset, off with fallback_slots 0
+  int                fallback_slots = 1536;
+  logic signed [6:0] recovery_preset [0:3];
+  int                fallback_count = 0;      // slots in training since the last good frame
+  int unsigned       fallbacks = 0;
+  bit                fallen = 0;              // one fallback until the count is cleared
+  bit                good_in_slot = 0;
+  int                slot_phase = 0;
+  realtime           fallback_time = 0;
+  event              fallback_ev;
   int                mission_frames = 0;   // good frames received while in mission
   int                restarts = 0;
 
@@ -197,7 +208,21 @@ module blt_partner #(
     end
   endfunction
 
-  initial load_defaults();
+  initial begin
+    string text;
+    int    values [4];
+    load_defaults();
+    recovery_preset[0] = 7'sd2;
+    recovery_preset[1] = -7'sd12;
+    recovery_preset[2] = 7'sd30;
+    recovery_preset[3] = -7'sd4;
+    void'($value$plusargs("PARTNER_FALLBACK_SLOTS=%d", fallback_slots));
+    if ($value$plusargs("PARTNER_RECOVERY_PRESET=%s", text)) begin
+      if ($sscanf(text, "%d,%d,%d,%d", values[0], values[1], values[2], values[3]) != 4)
+        $fatal(1, "blt_partner: bad +PARTNER_RECOVERY_PRESET=%s", text);
+      for (int t = 0; t < 4; t++) recovery_preset[t] = 7'(values[t]);
+    end
+  end
 
   assign coef = {pc[3], pc[2], pc[1], pc[0]};
 
@@ -357,6 +382,7 @@ module blt_partner #(
   function automatic void respond(logic [15:0] req);
     bit preset_now;
     bit preset_last;
+    good_in_slot = 1;
     if (resp_frozen) return;
     if (!resp_last_known) begin
       resp_last_req = req;
@@ -422,6 +448,32 @@ module blt_partner #(
     end
     resp_last_req = req;
     ->resp_ev;
+  endfunction
+
+  // The partner counts as training while it sends training frames without
+  // READY. A fallback reports not updated and keeps the last request, so a
+  // request still on the line is served on its edge once frames flow.
+  function automatic void slot_end();
+    bit good;
+    good = good_in_slot;
+    good_in_slot = 0;
+    if (good || tx_mode_req != PM_TRAIN || ready) begin
+      fallback_count = 0;
+      fallen = 0;
+      return;
+    end
+    if (fallback_count < 65535) fallback_count++;
+    if (fallback_slots == 0 || fallen || fallback_count < fallback_slots) return;
+    for (int t = 0; t < 4; t++) begin
+      pc[t] = recovery_preset[t];
+      p_sts[t] = STS_NOT_UPD;
+    end
+    pc_valid = 1;
+    fallen = 1;
+    fallbacks++;
+    fallback_time = $realtime;
+    $display("%t partner falls back to its recovery preset %0d %0d %0d %0d", $realtime, pc[0], pc[1], pc[2], pc[3]);
+    ->fallback_ev;
   endfunction
 
   // RECEIVER
@@ -539,6 +591,10 @@ module blt_partner #(
       resp_last_known = 0;
       pc_valid = 0;
       for (int t = 0; t < 4; t++) p_sts[t] = STS_NOT_UPD;
+      fallback_count = 0;
+      fallen = 0;
+      good_in_slot = 0;
+      slot_phase = 0;
     end else begin
       rx_prev_word_time = rx_word_time;
       rx_word_time = $realtime;
@@ -564,6 +620,11 @@ module blt_partner #(
             rx_eval_frame();
           end
         end
+      end
+      slot_phase++;
+      if (slot_phase == FRAME_WORDS) begin
+        slot_phase = 0;
+        slot_end();
       end
     end
   end
