@@ -8,6 +8,8 @@ function automatic longint recovery_cycles(string name);
     "handshake_count":         return 3000000;
     "bg_abort":                return 600000;
     "slow_partner_done":       return 100000;
+    "climb_block":             return 8000000;
+    "partner_fallback":        return 300000;
     default:                   return 0;
   endcase
 endfunction
@@ -617,6 +619,184 @@ task automatic test_slow_partner_done();
   check(data[2:0] == SUP_TRAIN, $sformatf("state %0d after the local-done restart", data[2:0]));
 endtask
 
+// LOCK LOST ON THE CLIMB'S PATH
+
+// The blocked setting is the first step of the first move that the model's
+// climb accepts on this channel, so the block lies on the path the climber
+// takes from its best preset. The model's best preset comes from the result
+// line.
+task automatic read_climb_path(input string path, output int setting [4], output int best, output bit found);
+  int    fd;
+  string line;
+  string kind;
+  int    values [8];
+  bit    in_move;
+  int    first [4];
+  found = 0;
+  best = -1;
+  in_move = 0;
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    check(0, $sformatf("cannot read %s", path));
+    return;
+  end
+  while ($fgets(line, fd)) begin
+    if (line.len() == 0 || line.getc(0) == "#") continue;
+    void'($sscanf(line, "%s", kind));
+    if (kind == "step") begin
+      if ($sscanf(line, "step %d %d %s %d %d %d %d", values[0], values[1], kind, values[2], values[3], values[4],
+                  values[5]) != 7) check(0, $sformatf("unreadable trajectory line: %s", line));
+      if (!in_move) for (int t = 0; t < 4; t++) first[t] = values[2+t];
+      in_move = 1;
+    end else begin
+      in_move = 0;
+      if (kind == "accept" && !found) begin
+        setting = first;
+        found = 1;
+      end
+      if (kind == "result") void'($sscanf(line, "result %d", best));
+    end
+  end
+  $fclose(fd);
+  check(found && best >= 0, $sformatf("no accepted move or no result line in %s", path));
+endtask
+
+int     blocked_arrivals = 0;
+bit     blocked_watch = 0;
+int     blocked_setting [4];
+logic [27:0] partner_coef_seen = '0;
+
+always @(posedge rx_clk) begin
+  if (blocked_watch && partner_coef !== partner_coef_seen) begin
+    bit same;
+    same = 1;
+    for (int t = 0; t < 4; t++) if (tap_of(partner_coef, t) != blocked_setting[t]) same = 0;
+    if (same) begin
+      blocked_arrivals++;
+      $display("cycle %0d: partner applied the blocked setting", cycle);
+    end
+  end
+  partner_coef_seen = partner_coef;
+end
+
+task automatic test_climb_block();
+  string       path;
+  int          best;
+  bit          found;
+  logic [31:0] data;
+  logic [31:0] result;
+  logic [31:0] counts;
+
+  if (!$value$plusargs("TRAJECTORY=%s", path)) begin
+    check(0, "+TRAJECTORY missing");
+    return;
+  end
+  read_climb_path(path, blocked_setting, best, found);
+  if (!found) return;
+  #1;
+  check(!u_afe.block_on, "+BLOCK_COEF given, the test takes its block from the trajectory");
+  u_afe.block_coef = blocked_setting;
+  u_afe.block_on = 1;
+  $display("blocked partner setting %0d %0d %0d %0d, model best preset %0d", blocked_setting[0],
+           blocked_setting[1], blocked_setting[2], blocked_setting[3], best);
+  partner_defaults();
+  power_on();
+  poll_enable = 1;
+  blocked_watch = 1;
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(2);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  write_reg(REG_CNT_LOSS, 0);
+  write_reg(REG_CTRL, 32'h11);                 // START, CLIMB_EN
+  fork partner_finish(); join_none
+
+  // failed ends the wait early, the checks below then report it
+  forever begin
+    rx_cycles(STATE_POLL_CYCLES);
+    read_reg(REG_STATUS, data);
+    if (data[2:0] == SUP_MISSION || data[2:0] == SUP_FAILED || cycle > 7500000) break;
+  end
+  read_reg(REG_STATUS, data);
+  read_reg(REG_HCL_RESULT, result);
+  read_reg(REG_HCL_COUNT, counts);
+  $display("final status %08h, HCL_RESULT %08h, HCL_COUNT %08h, partner %0d %0d %0d %0d, restart causes %s", data,
+           result, counts, u_partner.pc[0], u_partner.pc[1], u_partner.pc[2], u_partner.pc[3],
+           int_list(restart_cause));
+
+  check(data[2:0] == SUP_MISSION, $sformatf("supervisor in state %0d, not mission", data[2:0]));
+  check(blocked_arrivals >= 1, "the climb never reached the blocked setting, the test misses its subject");
+  check(blocked_arrivals <= 1, $sformatf("blocked setting requested %0d times, at most once allowed",
+                                         blocked_arrivals));
+  check(int_list(restart_cause) == $sformatf("%0d", CAUSE_LOCK_LOSS),
+        $sformatf("restart causes %s, expected one lost lock", int_list(restart_cause)));
+  read_reg(REG_CNT_LOSS, data);
+  check(data >= 1, "CNT_LOSS did not count the lost lock");
+  check(result[3:2] == HCL_CONVERGED, $sformatf("climber stopped for reason %0d, not converged", result[3:2]));
+  check(int'(result[1:0]) == best, $sformatf("best preset %0d, the model's is %0d", result[1:0], best));
+  check(result[19:16] == 4'h0, $sformatf("lock-breaking preset mask %h, no preset breaks lock", result[19:16]));
+  check(counts[7:0] <= 80, $sformatf("%0d windows, budget 80", counts[7:0]));
+  check(counts[23:8] <= 250, $sformatf("%0d handshakes, budget 250", counts[23:8]));
+  put_result($sformatf("climb_block windows %0d handshakes %0d blocked_arrivals %0d restarts %0d", counts[7:0],
+                       counts[23:8], blocked_arrivals, restart_at.size()));
+endtask
+
+// PARTNER FALLBACK
+
+// Our receive domain is held in reset, so our serializer sends PCS symbols
+// and the partner, still training, sees no good frame. Its responder must
+// fall back to its recovery preset after its FALLBACK_SLOTS, once, and our
+// training must then reach mission against the recovery preset.
+task automatic test_partner_fallback();
+  logic [31:0] data;
+  longint      released;
+  realtime     released_time;
+  realtime     limit;
+
+  #1;
+  partner_defaults();
+  power_on();
+  poll_enable = 1;
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  check(u_partner.fallbacks == 0, "partner fell back while it received good frames");
+  poll_enable = 0;
+  rx_cycles(16);
+  rx_rst_n = 1'b0;
+  released = cycle;
+  released_time = $realtime;
+  wait (u_partner.fallbacks > 0 || cycle - released > 12 * (u_partner.fallback_slots + 100));
+  check(u_partner.fallbacks == 1, $sformatf("%0d partner fallbacks while our frames were missing",
+                                            u_partner.fallbacks));
+  limit = (u_partner.fallback_slots + 4) * 12 * tx_period + 1344 * tx_period;
+  check(u_partner.fallback_time - released_time <= limit && u_partner.fallback_time - released_time
+        >= (u_partner.fallback_slots - 2) * 12 * tx_period, $sformatf("partner fell back %0t after our frames stopped",
+                                                            u_partner.fallback_time - released_time));
+  for (int t = 0; t < 4; t++) begin
+    check(u_partner.pc[t] == u_partner.recovery_preset[t], $sformatf("partner tap %0d is %0d after the fallback", t,
+                                                                     u_partner.pc[t]));
+    check(u_partner.p_sts[t] == STS_NOT_UPD, $sformatf("partner tap %0d status %0d after the fallback", t,
+                                                       u_partner.p_sts[t]));
+  end
+  rx_cycles(12 * 40);
+  check(u_partner.fallbacks == 1, "a second partner fallback without a good frame between");
+
+  rx_rst_n = 1'b1;
+  rx_cycles(8);
+  poll_enable = 1;
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(1);
+  write_reg(REG_CTRL, 32'h01);                  // START, CLIMB_EN 0
+  fork partner_finish(); join_none
+  wait_dut_state(SUP_MISSION, 12 * 400);
+  read_reg(REG_STATUS, data);
+  check(data[23:16] == 0, $sformatf("%0d restarts after the partner fallback", data[23:16]));
+  check(u_partner.fallbacks == 1, $sformatf("%0d partner fallbacks", u_partner.fallbacks));
+  for (int t = 0; t < 4; t++)
+    check(u_partner.pc[t] == u_partner.recovery_preset[t], $sformatf("partner tap %0d moved to %0d without a request",
+                                                                     t, u_partner.pc[t]));
+endtask
+
 // TEST SELECTION
 
 task automatic run_recovery_test(input string name);
@@ -627,6 +807,8 @@ task automatic run_recovery_test(input string name);
     "handshake_count":         test_handshake_count();
     "bg_abort":                test_bg_abort();
     "slow_partner_done":       test_slow_partner_done();
+    "climb_block":             test_climb_block();
+    "partner_fallback":        test_partner_fallback();
     default:                   check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
