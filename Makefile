@@ -12,7 +12,7 @@ CC        ?= gcc
 
 include tools/tools.mk
 
-.PHONY: all check-tools lint lint-options test elab model synth clean test-model test-unit test-top test-regs test-recovery test-train
+.PHONY: all check-tools lint lint-options test elab model synth clean test-model test-unit test-top test-regs test-recovery test-train test-pair
 
 all: lint test elab
 
@@ -41,7 +41,7 @@ lint-%:
 	$(SLANG) -q -Irtl/include -f rtl/blt_$*.f --top blt_top
 
 # TEST
-test: test-model test-unit test-top test-regs test-recovery test-train
+test: test-model test-unit test-top test-regs test-recovery test-train test-pair
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
@@ -66,6 +66,10 @@ test-train:
 	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
 	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_link.f TB_TOP=tb_link bash dv/run_tests.sh dv/tests/train.list $(BUILD)/train/logs
 	$(PYTHON) dv/tests/check_train.py
+
+test-pair:
+	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
+	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_pair.f TB_TOP=tb_pair bash dv/run_tests.sh dv/tests/pair.list $(BUILD)/pair
 
 # ELAB
 elab: $(addprefix elab-,$(BUILDS))
