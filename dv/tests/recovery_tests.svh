@@ -10,6 +10,7 @@ function automatic longint recovery_cycles(string name);
     "slow_partner_done":       return 100000;
     "climb_block":             return 8000000;
     "partner_fallback":        return 300000;
+    "fallback_held_request":   return 200000;
     default:                   return 0;
   endcase
 endfunction
@@ -797,6 +798,109 @@ task automatic test_partner_fallback();
                                                                      t, u_partner.pc[t]));
 endtask
 
+// OUR FALLBACK WITH A PARTNER REQUEST ON THE LINE
+
+// Offsets and reset value of the fallback registers, from the register
+// table of the specification.
+localparam logic [11:0] FALLBACK_CFG_OFFSET    = 12'h03C;
+localparam logic [11:0] RECOVERY_PRESET_OFFSET = 12'h054;
+localparam logic [11:0] CNT_FALLBACK_OFFSET    = 12'h0EC;
+localparam logic [31:0] RECOVERY_PRESET_RESET  = 32'h7C1E_7402;
+
+// The partner's increment on c(+1) is served (or refused, with +INVALID=1
+// while our coefficients are not valid), its reply is lost and the partner
+// falls silent with the increment still on the line. Our responder must
+// fall back FALLBACK_SLOTS slots after START, report not updated, and not
+// serve the held increment again when frames return. Only a new edge is
+// served, from the recovery preset.
+task automatic test_fallback_held_request();
+  logic [31:0] data;
+  logic [15:0] field;
+  int          invalid;
+  int          result;
+  int          slots;
+  bit          ok;
+  longint      started;
+  longint      waited;
+
+  invalid = 0;
+  void'($value$plusargs("INVALID=%d", invalid));
+  slots = 200;
+  #1;
+  partner_defaults();
+  power_on();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(2);
+  u_partner.hs_init(ok);
+  check(ok, "partner init did not complete");
+  if (!invalid) begin
+    u_partner.hs_request(CMD_PRESET, 0, 1, result);
+    check(result == RES_UPDATED, $sformatf("preset 1 request ended with %0d", result));
+  end
+  write_reg(FALLBACK_CFG_OFFSET, 32'(slots));
+  write_reg(REG_RESTART_CFG, 32'd0);
+  write_reg(CNT_FALLBACK_OFFSET, 32'd0);
+
+  // the increment is received, its reply lost
+  u_partner.rx_drop_next = 32'h7FFF_FFFF;
+  field = 16'(REQ_INC) << 6;
+  u_partner.tx_req = field;
+  waited = cycle;
+  forever begin
+    read_reg(REG_RX_FIELDS, data);
+    if (data[15:0] == field || cycle - waited > 12 * 40) break;
+    rx_cycles(24);
+  end
+  check(data[15:0] == field, "our receiver never took the partner's increment");
+  rx_cycles(12 * 4);
+  read_reg(REG_LOCAL_COEF, data);
+  if (invalid) check(data == 32'h0, $sformatf("LOCAL_COEF %08h with coefficients not valid", data));
+  else check($signed(data[30:24]) == u_partner.preset_tab[1][3] + 1, $sformatf("increment not served, LOCAL_COEF %08h",
+                                                                               data));
+
+  // silence, training and the fallback
+  u_partner.go_silent();
+  rx_cycles(12 * 8);
+  read_reg(REG_STATUS, data);
+  check(!data[8], "still locked to a silent partner");
+  write_reg(REG_CTRL, 32'h01);                  // START, CLIMB_EN 0
+  started = cycle;
+  forever begin
+    read_reg(CNT_FALLBACK_OFFSET, data);
+    if (data[15:0] != 0 || cycle - started > 12 * (slots + 100)) break;
+    rx_cycles(12);
+  end
+  $display("fallback seen %0d cycles after START", cycle - started);
+  check(data[15:0] == 1, $sformatf("CNT_FALLBACK %0d while the partner is silent", data[15:0]));
+  check(cycle - started >= 12 * (slots - 2) && cycle - started <= 12 * (slots + 4),
+        $sformatf("fallback %0d cycles after START, FALLBACK_SLOTS is %0d slots", cycle - started, slots));
+  expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after the fallback");
+  expect_reg(REG_LOCAL_STS, 32'h100, 32'h1FF, "LOCAL_STS after the fallback");
+
+  // frames return with the increment still on the line
+  u_partner.rx_drop_next = 0;
+  u_partner.resume();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(8);
+  expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF with the increment held");
+  expect_reg(REG_LOCAL_STS, 32'h100, 32'h1FF, "LOCAL_STS with the increment held");
+  check(u_partner.status_of(u_partner.rx_sts, 3) == STS_NOT_UPD,
+        $sformatf("partner sees c(+1) status %0d for its held increment", u_partner.status_of(u_partner.rx_sts, 3)));
+
+  // a new edge is served from the recovery preset
+  u_partner.tx_req = 16'h0000;
+  u_partner.wait_good_frames(4);
+  u_partner.tx_req = field;
+  u_partner.wait_good_frames(6);
+  expect_reg(REG_LOCAL_COEF, {RECOVERY_PRESET_RESET[31:24] + 8'd1, RECOVERY_PRESET_RESET[23:0]}, 32'h7F7F_7F7F,
+             "LOCAL_COEF after a new increment");
+  check(u_partner.status_of(u_partner.rx_sts, 3) == STS_UPDATED,
+        $sformatf("partner sees c(+1) status %0d for the new increment", u_partner.status_of(u_partner.rx_sts, 3)));
+  expect_reg(CNT_FALLBACK_OFFSET, 32'd1, 32'hFFFF, "CNT_FALLBACK");
+endtask
+
 // TEST SELECTION
 
 task automatic run_recovery_test(input string name);
@@ -809,6 +913,7 @@ task automatic run_recovery_test(input string name);
     "slow_partner_done":       test_slow_partner_done();
     "climb_block":             test_climb_block();
     "partner_fallback":        test_partner_fallback();
+    "fallback_held_request":   test_fallback_held_request();
     default:                   check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
