@@ -84,16 +84,42 @@ endtask
 
 // TRAINING BOTH WAYS
 
+// Grid optimum of the channel from the model's grid file, -1 when absent.
+function automatic int grid_height(string path, string channel);
+  int    fd;
+  string line;
+  string name;
+  int    height;
+  fd = $fopen(path, "r");
+  if (fd == 0) return -1;
+  while ($fgets(line, fd)) begin
+    if (line.len() == 0 || line.getc(0) == "#") continue;
+    if ($sscanf(line, "%s %d", name, height) == 2 && name == channel) begin
+      $fclose(fd);
+      return height;
+    end
+  end
+  $fclose(fd);
+  return -1;
+endfunction
+
 // Both sides climb at once over the same generated channel, each tuning
-// the other's driver.
+// the other's driver. The measured final height may read up to 2 codes
+// below the model's height at the same setting, so it is held to 90% of
+// the grid optimum less 2 codes.
 task automatic test_pair_train();
   longint      started;
   bit          reached;
   logic [31:0] result;
   logic [31:0] counts;
   logic [31:0] status;
+  string       grid_path;
+  int          optimum;
 
   #1;
+  optimum = -1;
+  if ($value$plusargs("GRID=%s", grid_path)) optimum = grid_height(grid_path, u_afe_ab.channel_name);
+  check(optimum > 0, $sformatf("no grid optimum for channel %s (+GRID)", u_afe_ab.channel_name));
   power_on();
   start_both(32'h11, started);                 // START, CLIMB_EN
   wait_both_mission(3500000, reached);
@@ -108,7 +134,8 @@ task automatic test_pair_train();
              status[23:16]);
     check(result[3:2] == HCL_CONVERGED, $sformatf("side %s climber stopped for reason %0d", side ? "B" : "A",
                                                   result[3:2]));
-    check(result[15:8] > 0, $sformatf("side %s final minimum height 0", side ? "B" : "A"));
+    check(10 * (int'(result[15:8]) + 2) >= 9 * optimum, $sformatf("side %s final minimum height %0d, grid optimum %0d",
+                                                                   side ? "B" : "A", result[15:8], optimum));
     check(counts[7:0] <= 80 && counts[23:8] <= 250, $sformatf("side %s used %0d windows and %0d handshakes",
                                                               side ? "B" : "A", counts[7:0], counts[23:8]));
     check(status[23:16] == 0, $sformatf("side %s restarted %0d times", side ? "B" : "A", status[23:16]));
