@@ -6,7 +6,8 @@ and the plan. The third review covered the changes made for the second. They wor
 show. Each fault is listed below with the fix that went into the
 specification and the test, checker or run that covers it. Test names are
 the first column of the test lists (``dv/tests/tests.list``,
-``dv/tests/train.list``, ``dv/unit/units.list``), and a row that names
+``dv/tests/train.list``, ``dv/tests/recovery.list``, ``dv/tests/pair.list``,
+``dv/unit/units.list``), and a row that names
 ``make model`` refers to the Murphi models of the request/status protocol.
 
 First review
@@ -98,7 +99,7 @@ Second review
      - A partner preset that breaks our frame lock can never be left. The engine sends only hold and waits for a status it cannot receive, so every restart ends the same way.
      - high
      - A restart caused by lock runs a blind pass: hold, then a preset request without reading status, stepping through the presets on repeated failures. The climber skips presets marked as lock-breaking.
-     - ``lock_recovery`` (a blocked preset, from power-up and mid-climb)
+     - ``lock_recovery`` (a blocked preset, from power-up and mid-climb), ``climb_block`` (a blocked setting on the climb's path)
    * - R2-2
      - An asynchronous clear of the captured bundle at reset assertion can leave the load flag and sign bit set while other bits are cleared, so the driver loads an out-of-limit value.
      - high
@@ -141,7 +142,7 @@ Third review
      - Two parts whose presets break lock in both directions at once: each blind preset needs the other side's broken receiver.
      - high
      - None yet. Listed in the known issues.
-     - not covered
+     - ``pair_fallback``, ``pair_deadlock`` (two blocks back to back), ``fallback_held_request``, ``partner_fallback``, ``make test-model``
    * - R3-3
      - A receive reset would load the invalid (zero) coefficients into the driver.
      - high

@@ -20,6 +20,35 @@ Open design issues
   clock about 100 ps later through the clock tree. A port budget that names
   the clock latency of the receiving side would save most of them.
 
+Failing tests
+-------------
+
+=================  =====================================================
+test               reason
+=================  =====================================================
+``climb_block``    The climber does not mark a setting that lost lock in
+                   coordinate descent yet. It requests the blocked setting
+                   again after every restart and enters failed after
+                   MAX_RESTARTS.
+``pair_fallback``  The responder fallback and its registers (FALLBACK_CFG,
+                   RECOVERY_PRESET, CNT_FALLBACK) are not built, so
+                   neither side leaves the blocked setting. With the
+                   default timers the case has a second cause (below).
+``pair_deadlock``  The fallback registers are not built, so the write of
+                   FALLBACK_SLOTS 0 is refused with PSLVERR. The deadlock
+                   itself is seen.
+``fallback_held_`` The responder fallback and its registers are not
+``request``        built.
+=================  =====================================================
+
+With the default timers a side that cannot lock restarts every 152 slots
+(a blind pass of 2 x BLIND_SLOTS, then an init of HOLD_MIN plus four
+REQ_TIMEOUT expiries, which fails before LOCK_TIMEOUT). The ninth restart
+comes about 1,370 slots after the start and enters failed, before the
+fallback at the default FALLBACK_SLOTS of 1,536 slots. Both sides then wait
+in failed for software. ``pair_fallback`` seed 11 runs with the default
+timers and shows this, and seed 12 raises MAX_RESTARTS to 15.
+
 Checks not yet run
 ------------------
 
