@@ -11,6 +11,7 @@ function automatic longint recovery_cycles(string name);
     "climb_block":             return 8000000;
     "partner_fallback":        return 300000;
     "fallback_held_request":   return 200000;
+    "fallback_in_hold":        return 100000;
     default:                   return 0;
   endcase
 endfunction
@@ -901,6 +902,79 @@ task automatic test_fallback_held_request();
   expect_reg(CNT_FALLBACK_OFFSET, 32'd1, 32'hFFFF, "CNT_FALLBACK");
 endtask
 
+// PARTNER FALLBACK WHILE OUR HOLD WAITS
+
+// Runs one software request and returns SW_RESULT once busy falls.
+task automatic software_request(input logic [31:0] command, input longint timeout_cycles, output logic [31:0] data);
+  longint start;
+  write_reg(REG_SW_REQ, command | 32'h8000_0000);
+  start = cycle;
+  forever begin
+    rx_cycles(12);
+    read_reg(REG_SW_RESULT, data);
+    if (!data[8]) return;
+    if (cycle - start > timeout_cycles) begin
+      check(0, $sformatf("software request %08h still busy after %0d cycles", command, timeout_cycles));
+      return;
+    end
+  end
+endtask
+
+// The partner serves our increment and then loses every frame of ours, so
+// our hold never sees not updated. With the partner's FALLBACK_SLOTS above
+// our wait bound (REQ_TIMEOUT x (REQ_RETRIES + 1) slots) the request must
+// end failed before the partner falls back. With +EARLY=1 and a partner
+// FALLBACK_SLOTS below that bound, the fallback's not updated ends our hold
+// and the step is reported updated on a partner that holds its recovery
+// preset, which is the hazard the bound avoids. That run passes when the
+// hazard is seen.
+task automatic test_fallback_in_hold();
+  logic [31:0] data;
+  logic [31:0] timeouts;
+  int          early;
+  int unsigned applied;
+  realtime     result_time;
+
+  early = 0;
+  void'($value$plusargs("EARLY=%d", early));
+  #1;
+  partner_defaults();
+  power_on();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  check(early ? u_partner.fallback_slots < 4 * 32 : u_partner.fallback_slots > 4 * 32 + 8,
+        $sformatf("partner FALLBACK_SLOTS %0d on the wrong side of the wait bound", u_partner.fallback_slots));
+  software_request(32'h0000_000C, 12 * 400, data);          // preset 0
+  check(data[2:0] == RES_UPDATED, $sformatf("preset request ended with %0d", data[2:0]));
+  read_reg(REG_CNT_TIMEOUT, timeouts);
+
+  applied = u_partner.resp_applied;
+  fork
+    begin
+      wait (u_partner.resp_applied != applied);
+      u_partner.rx_drop_next = 32'h7FFF_FFFF;
+      $display("cycle %0d: partner served the increment, our frames lost from here", cycle);
+    end
+  join_none
+  software_request(32'h0000_0007, 12 * 400, data);          // increment c(+1)
+  result_time = $realtime;
+  $display("cycle %0d: SW_RESULT %08h, partner fallbacks %0d, partner c(+1) %0d", cycle, data, u_partner.fallbacks,
+           u_partner.pc[3]);
+  if (early) begin
+    check(u_partner.fallbacks == 1 && u_partner.fallback_time < result_time,
+          "no partner fallback before the result, the hazard is not shown");
+    check(data[2:0] == RES_UPDATED && u_partner.pc[3] == u_partner.recovery_preset[3],
+          $sformatf("result %0d with partner c(+1) %0d, the hazard is not shown", data[2:0], u_partner.pc[3]));
+  end else begin
+    check(data[2:0] == RES_FAILED, $sformatf("request ended with %0d, expected failed", data[2:0]));
+    check(u_partner.fallbacks == 0, "partner fell back before our request failed");
+    read_reg(REG_CNT_TIMEOUT, data);
+    check(data - timeouts == 4, $sformatf("CNT_TIMEOUT advanced by %0d, expected 4", data - timeouts));
+    wait (u_partner.fallbacks > 0 || $realtime - result_time > 12 * 100 * tx_period);
+    check(u_partner.fallbacks == 1, "partner never fell back");
+  end
+endtask
+
 // TEST SELECTION
 
 task automatic run_recovery_test(input string name);
@@ -914,6 +988,7 @@ task automatic run_recovery_test(input string name);
     "climb_block":             test_climb_block();
     "partner_fallback":        test_partner_fallback();
     "fallback_held_request":   test_fallback_held_request();
+    "fallback_in_hold":        test_fallback_in_hold();
     default:                   check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
