@@ -26,10 +26,6 @@ Failing tests
 =================  =====================================================
 test               reason
 =================  =====================================================
-``climb_block``    The climber does not mark a setting that lost lock in
-                   coordinate descent yet. It requests the blocked setting
-                   again after every restart and enters failed after
-                   MAX_RESTARTS.
 ``pair_fallback``  The responder fallback and its registers (FALLBACK_CFG,
                    RECOVERY_PRESET, CNT_FALLBACK) are not built, so
                    neither side leaves the blocked setting. With the
