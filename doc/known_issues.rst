@@ -34,7 +34,9 @@ test               reason
                    FALLBACK_SLOTS 0 is refused with PSLVERR. The deadlock
                    itself is seen.
 ``fallback_held_`` The responder fallback and its registers are not
-``request``        built.
+``request``,       built.
+``fallback_next_``
+``command``
 =================  =====================================================
 
 With the default timers a side that cannot lock restarts every 152 slots

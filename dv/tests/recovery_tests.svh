@@ -12,6 +12,7 @@ function automatic longint recovery_cycles(string name);
     "partner_fallback":        return 300000;
     "fallback_held_request":   return 200000;
     "fallback_in_hold":        return 100000;
+    "fallback_next_command":   return 100000;
     default:                   return 0;
   endcase
 endfunction
@@ -902,6 +903,70 @@ task automatic test_fallback_held_request();
   expect_reg(CNT_FALLBACK_OFFSET, 32'd1, 32'hFFFF, "CNT_FALLBACK");
 endtask
 
+// PARTNER COMMAND AFTER OUR FALLBACK
+
+// The partner has finished init and waits in ready. Its setting then breaks
+// our lock (its responder frozen, so our blind presets cannot move it), and
+// our responder falls back. The partner's next command never reaches us, so
+// no status it receives may answer it and the command must end failed.
+bit     reply_watch = 0;
+int     false_replies = 0;
+
+initial forever begin
+  @(u_partner.rx_good_ev);
+  if (reply_watch && u_partner.status_of(u_partner.rx_sts, 3) != STS_NOT_UPD) begin
+    false_replies++;
+    $display("cycle %0d: partner received c(+1) status %0d for a request we never received", cycle,
+             u_partner.status_of(u_partner.rx_sts, 3));
+  end
+end
+
+task automatic test_fallback_next_command();
+  logic [31:0] data;
+  int          result;
+  int          slots;
+  bit          ok;
+  longint      started;
+
+  slots = 300;
+  #1;
+  partner_defaults();
+  power_on();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(2);
+  u_partner.hs_init(ok);
+  check(ok, "partner init did not complete");
+  write_reg(FALLBACK_CFG_OFFSET, 32'(slots));
+  write_reg(REG_RESTART_CFG, 32'd15);
+  write_reg(CNT_FALLBACK_OFFSET, 32'd0);
+
+  u_partner.resp_frozen = 1;
+  for (int t = 0; t < 4; t++) u_afe.block_coef[t] = int'(u_partner.pc[t]);
+  u_afe.block_on = 1;
+  rx_cycles(12 * 8);
+  read_reg(REG_STATUS, data);
+  check(!data[8], "still locked through the blocked setting");
+  write_reg(REG_CTRL, 32'h01);                  // START, CLIMB_EN 0
+  started = cycle;
+  forever begin
+    read_reg(CNT_FALLBACK_OFFSET, data);
+    if (data[15:0] != 0 || cycle - started > 12 * (slots + 100)) break;
+    rx_cycles(12);
+  end
+  check(data[15:0] == 1, $sformatf("CNT_FALLBACK %0d with our receiver blocked", data[15:0]));
+  expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after the fallback");
+
+  reply_watch = 1;
+  u_partner.hs_request(CMD_INC, 3, 0, result);
+  reply_watch = 0;
+  check(false_replies == 0, $sformatf("%0d partner frames answered a request we never received", false_replies));
+  check(result == RES_FAILED, $sformatf("partner command ended with %0d, expected failed", result));
+  expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after the partner's command");
+  u_afe.block_on = 0;
+  u_partner.resp_frozen = 0;
+endtask
+
 // PARTNER FALLBACK WHILE OUR HOLD WAITS
 
 // Runs one software request and returns SW_RESULT once busy falls.
@@ -989,6 +1054,7 @@ task automatic run_recovery_test(input string name);
     "partner_fallback":        test_partner_fallback();
     "fallback_held_request":   test_fallback_held_request();
     "fallback_in_hold":        test_fallback_in_hold();
+    "fallback_next_command":   test_fallback_next_command();
     default:                   check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
