@@ -23,21 +23,22 @@ Open design issues
 Failing tests
 -------------
 
-=================  =====================================================
-test               reason
-=================  =====================================================
-``pair_fallback``  The responder fallback and its registers (FALLBACK_CFG,
-                   RECOVERY_PRESET, CNT_FALLBACK) are not built, so
-                   neither side leaves the blocked setting. With the
-                   default timers the case has a second cause (below).
-``pair_deadlock``  The fallback registers are not built, so the write of
-                   FALLBACK_SLOTS 0 is refused with PSLVERR. The deadlock
-                   itself is seen.
-``fallback_held_`` The responder fallback and its registers are not
-``request``,       built.
-``fallback_next_``
-``command``
-=================  =====================================================
+=========================  ================================================
+test                       reason
+=========================  ================================================
+``pair_fallback``          The responder fallback and its registers
+                           (FALLBACK_CFG, RECOVERY_PRESET, CNT_FALLBACK)
+                           are not built, so neither side leaves the
+                           blocked setting. With the default timers the
+                           case has a second cause (below).
+``pair_deadlock``          The fallback registers are not built, so the
+                           write of FALLBACK_SLOTS 0 is refused with
+                           PSLVERR. The deadlock itself is seen.
+``fallback_held_request``  The responder fallback and its registers are
+                           not built.
+``fallback_next_command``  The responder fallback and its registers are
+                           not built.
+=========================  ================================================
 
 With the default timers a side that cannot lock restarts every 152 slots
 (a blind pass of 2 x BLIND_SLOTS, then an init of HOLD_MIN plus four
