@@ -107,6 +107,7 @@ class Responder:
         self.slot_count = 0
         self.good_in_slot = False
         self.fallen = False
+        self.refusing = False
 
     def slot(self, counting):
         """Ends a frame slot. counting is True while the supervisor is in training
@@ -123,6 +124,7 @@ class Responder:
         self.coefficients = list(self.recovery_preset)
         self.valid = True
         self.statuses = [NOT_UPDATED] * TAPS
+        self.refusing = True
         self.fallen = True
         self.fallbacks = min(self.fallbacks + 1, 0xFFFF)
         return True
@@ -165,6 +167,7 @@ class Responder:
                 index = (request >> PIDX_LSB) & 3
                 self.coefficients = list(self.presets[index])
                 self.valid = True
+                self.refusing = False
                 self.statuses = [UPDATED] * TAPS
         else:
             if preset_last:
@@ -177,7 +180,7 @@ class Responder:
                     continue
                 if request_code(last, tap) != HOLD:
                     continue
-                if not self.valid:
+                if not self.valid or self.refusing:
                     self.statuses[tap] = NOT_UPDATED
                     continue
                 value = self.coefficients[tap]

@@ -215,8 +215,8 @@ def test_fallback_makes_invalid_coefficients_valid():
     assert run_slots(responder, 3) == 1
     assert responder.read_coefficients() == [1, -5, 33, -6]
     statuses = served(responder, hs.tap_field(hs.TAP_CP1, hs.INC))
-    assert statuses[hs.TAP_CP1] == hs.UPDATED
-    assert responder.read_coefficients() == [1, -5, 33, -5]
+    assert statuses[hs.TAP_CP1] == hs.NOT_UPDATED
+    assert responder.read_coefficients() == [1, -5, 33, -6]
 
 
 def test_good_frame_in_the_last_slot_prevents_the_fallback():
@@ -293,10 +293,24 @@ def test_first_frame_after_fallback_is_judged_against_the_last_good_frame():
     served(responder, 0)
     assert run_slots(responder, 2) == 1
     statuses = served(responder, hs.tap_field(hs.TAP_CM1, hs.INC))
-    recovery[hs.TAP_CM1] += 1
-    assert statuses[hs.TAP_CM1] == hs.UPDATED
-    assert statuses[hs.TAP_CM2] == hs.NOT_UPDATED
+    assert statuses == [hs.NOT_UPDATED] * 4
     assert responder.coefficients == recovery
+
+
+def test_steps_refused_after_a_fallback_until_a_preset():
+    responder = settled(preset=1)
+    responder.write_register(hs.REG_FALLBACK_CFG, 1)
+    assert run_slots(responder, 1) == 1
+    recovery = list(hs.DEFAULT_RECOVERY_PRESET)
+    assert served(responder, hs.tap_field(hs.TAP_CP1, hs.DEC))[hs.TAP_CP1] == hs.NOT_UPDATED
+    served(responder, 0)
+    assert served(responder, hs.tap_field(hs.TAP_C0, hs.INC))[hs.TAP_C0] == hs.NOT_UPDATED
+    assert responder.coefficients == recovery
+    served(responder, 0, hs.preset_field(2), 0)
+    assert served(responder, hs.tap_field(hs.TAP_CP1, hs.DEC))[hs.TAP_CP1] == hs.UPDATED
+    expected = list(hs.DEFAULT_PRESETS[2])
+    expected[hs.TAP_CP1] -= 1
+    assert responder.coefficients == expected
 
 
 def test_receive_reset_clears_the_count():
