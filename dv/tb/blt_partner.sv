@@ -143,6 +143,7 @@ module blt_partner #(
   int                fallback_count = 0;      // slots in training since the last good frame
   int unsigned       fallbacks = 0;
   bit                fallen = 0;              // one fallback until the count is cleared
+  bit                fallback_refusing = 0;   // tap steps refused from a fallback until a preset
   bit                good_in_slot = 0;
   int                slot_phase = 0;
   realtime           fallback_time = 0;
@@ -401,6 +402,7 @@ module blt_partner #(
           p_sts[t] = STS_UPDATED;
         end
         pc_valid = 1;
+        fallback_refusing = 0;
         resp_applied++;
         resp_edges++;
         resp_time = $realtime;
@@ -420,7 +422,7 @@ module blt_partner #(
         end else if (last == REQ_HOLD) begin
           resp_edges++;
           resp_time = $realtime;
-          if (!pc_valid) begin
+          if (!pc_valid || fallback_refusing) begin
             p_sts[t] = STS_NOT_UPD;
           end else if (force_answer[t] != 2'b00) begin
             p_sts[t] = force_answer[t];
@@ -451,8 +453,8 @@ module blt_partner #(
   endfunction
 
   // The partner counts as training while it sends training frames without
-  // READY. A fallback reports not updated and keeps the last request, so a
-  // request still on the line is served on its edge once frames flow.
+  // READY. A fallback reports not updated and keeps the last request, and
+  // tap edges are refused until a preset has been served.
   function automatic void slot_end();
     bit good;
     good = good_in_slot;
@@ -469,6 +471,7 @@ module blt_partner #(
       p_sts[t] = STS_NOT_UPD;
     end
     pc_valid = 1;
+    fallback_refusing = 1;
     fallen = 1;
     fallbacks++;
     fallback_time = $realtime;
@@ -593,6 +596,7 @@ module blt_partner #(
       for (int t = 0; t < 4; t++) p_sts[t] = STS_NOT_UPD;
       fallback_count = 0;
       fallen = 0;
+      fallback_refusing = 0;
       good_in_slot = 0;
       slot_phase = 0;
     end else begin
