@@ -38,6 +38,8 @@ test                       reason
                            not built.
 ``fallback_next_command``  The responder fallback and its registers are
                            not built.
+``fallback_step_refused``  The responder fallback and its registers are
+                           not built.
 =========================  ================================================
 
 With the default timers a side that cannot lock restarts every 152 slots

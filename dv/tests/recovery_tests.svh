@@ -11,8 +11,9 @@ function automatic longint recovery_cycles(string name);
     "climb_block":             return 8000000;
     "partner_fallback":        return 300000;
     "fallback_held_request":   return 200000;
-    "fallback_in_hold":        return 100000;
+    "fallback_in_hold":        return 200000;
     "fallback_next_command":   return 100000;
+    "fallback_step_refused":   return 100000;
     default:                   return 0;
   endcase
 endfunction
@@ -813,8 +814,8 @@ localparam logic [31:0] RECOVERY_PRESET_RESET  = 32'h7C1E_7402;
 // while our coefficients are not valid), its reply is lost and the partner
 // falls silent with the increment still on the line. Our responder must
 // fall back FALLBACK_SLOTS slots after START, report not updated, and not
-// serve the held increment again when frames return. Only a new edge is
-// served, from the recovery preset.
+// serve the held increment again when frames return. A new edge is refused
+// until the partner has set a preset.
 task automatic test_fallback_held_request();
   logic [31:0] data;
   logic [15:0] field;
@@ -891,15 +892,24 @@ task automatic test_fallback_held_request();
   check(u_partner.status_of(u_partner.rx_sts, 3) == STS_NOT_UPD,
         $sformatf("partner sees c(+1) status %0d for its held increment", u_partner.status_of(u_partner.rx_sts, 3)));
 
-  // a new edge is served from the recovery preset
+  // a new edge is refused until a preset, then served
   u_partner.tx_req = 16'h0000;
   u_partner.wait_good_frames(4);
   u_partner.tx_req = field;
   u_partner.wait_good_frames(6);
-  expect_reg(REG_LOCAL_COEF, {RECOVERY_PRESET_RESET[31:24] + 8'd1, RECOVERY_PRESET_RESET[23:0]}, 32'h7F7F_7F7F,
-             "LOCAL_COEF after a new increment");
-  check(u_partner.status_of(u_partner.rx_sts, 3) == STS_UPDATED,
-        $sformatf("partner sees c(+1) status %0d for the new increment", u_partner.status_of(u_partner.rx_sts, 3)));
+  expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after a new increment");
+  check(u_partner.status_of(u_partner.rx_sts, 3) == STS_NOT_UPD,
+        $sformatf("partner sees c(+1) status %0d for a new increment before a preset",
+                  u_partner.status_of(u_partner.rx_sts, 3)));
+  u_partner.tx_req = 16'h0000;
+  u_partner.wait_good_frames(4);
+  u_partner.hs_request(CMD_PRESET, 0, 2, result);
+  check(result == RES_UPDATED, $sformatf("preset 2 request ended with %0d", result));
+  u_partner.hs_request(CMD_INC, 3, 0, result);
+  check(result == RES_UPDATED, $sformatf("increment after the preset ended with %0d", result));
+  read_reg(REG_LOCAL_COEF, data);
+  check($signed(data[30:24]) == u_partner.preset_tab[2][3] + 1 && $signed(data[14:8]) == u_partner.preset_tab[2][1],
+        $sformatf("LOCAL_COEF %08h after preset 2 and an increment", data));
   expect_reg(CNT_FALLBACK_OFFSET, 32'd1, 32'hFFFF, "CNT_FALLBACK");
 endtask
 
@@ -956,6 +966,7 @@ task automatic test_fallback_next_command();
   end
   check(data[15:0] == 1, $sformatf("CNT_FALLBACK %0d with our receiver blocked", data[15:0]));
   expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after the fallback");
+  expect_reg(REG_LOCAL_STS, 32'h100, 32'h1FF, "LOCAL_STS after the fallback");
 
   reply_watch = 1;
   u_partner.hs_request(CMD_INC, 3, 0, result);
@@ -965,6 +976,89 @@ task automatic test_fallback_next_command();
   expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after the partner's command");
   u_afe.block_on = 0;
   u_partner.resp_frozen = 0;
+endtask
+
+// PARTNER STEP ACROSS OUR FALLBACK
+
+// The partner knows our coefficients from a preset. Its setting then breaks
+// our lock (its responder frozen), and just before our fallback it sends an
+// increment whose first frames are lost. Once the block is released the
+// increment arrives as an edge, which must be refused with not updated, so
+// the partner's command ends failed. Its next preset is served, and steps
+// after it.
+task automatic test_fallback_step_refused();
+  logic [31:0] data;
+  int          result;
+  int          slots;
+  bit          ok;
+  longint      started;
+  int unsigned timeouts;
+
+  slots = 200;
+  #1;
+  partner_defaults();
+  power_on();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(2);
+  u_partner.hs_init(ok);
+  check(ok, "partner init did not complete");
+  u_partner.hs_request(CMD_PRESET, 0, 1, result);
+  check(result == RES_UPDATED, $sformatf("preset 1 request ended with %0d", result));
+  write_reg(FALLBACK_CFG_OFFSET, 32'(slots));
+  write_reg(REG_RESTART_CFG, 32'd15);
+  write_reg(CNT_FALLBACK_OFFSET, 32'd0);
+
+  u_partner.resp_frozen = 1;
+  for (int t = 0; t < 4; t++) u_afe.block_coef[t] = int'(u_partner.pc[t]);
+  u_afe.block_on = 1;
+  write_reg(REG_CTRL, 32'h01);                  // START, CLIMB_EN 0
+  started = cycle;
+
+  // the increment goes out ten slots before the fallback
+  timeouts = u_partner.timeouts;
+  fork
+    begin
+      rx_cycles(12 * (slots - 10));
+      u_partner.hs_request(CMD_INC, 3, 0, result);
+    end
+    begin
+      forever begin
+        read_reg(CNT_FALLBACK_OFFSET, data);
+        if (data[15:0] != 0 || cycle - started > 12 * (slots + 100)) break;
+        rx_cycles(12);
+      end
+      check(data[15:0] == 1, $sformatf("CNT_FALLBACK %0d with our receiver blocked", data[15:0]));
+      expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after the fallback");
+      u_afe.block_on = 0;
+      u_partner.resp_frozen = 0;
+      $display("cycle %0d: fallback seen, block released", cycle);
+
+      // the increment arrives as an edge and is refused
+      started = cycle;
+      forever begin
+        read_reg(REG_RX_FIELDS, data);
+        if (data[15:0] == 16'(REQ_INC) << 6 || cycle - started > 12 * 60) break;
+        rx_cycles(12);
+      end
+      check(data[15:0] == 16'(REQ_INC) << 6, $sformatf("the increment never reached us, RX_FIELDS %08h", data));
+      rx_cycles(12 * 4);
+      expect_reg(REG_LOCAL_STS, 32'h100, 32'h1FF, "LOCAL_STS with the increment refused");
+    end
+  join
+  check(result == RES_FAILED, $sformatf("partner increment across the fallback ended with %0d, expected failed",
+                                        result));
+  check(u_partner.timeouts - timeouts == 4, $sformatf("partner send timed out %0d times, expected 4",
+                                                      u_partner.timeouts - timeouts));
+  expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after the refused increment");
+
+  u_partner.hs_request(CMD_PRESET, 0, 1, result);
+  check(result == RES_UPDATED, $sformatf("preset after the fallback ended with %0d", result));
+  u_partner.hs_request(CMD_INC, 3, 0, result);
+  check(result == RES_UPDATED, $sformatf("increment after the preset ended with %0d", result));
+  read_reg(REG_LOCAL_COEF, data);
+  check($signed(data[30:24]) == u_partner.preset_tab[1][3] + 1, $sformatf("LOCAL_COEF %08h after the preset and an increment",
+                                                                     data));
 endtask
 
 // PARTNER FALLBACK WHILE OUR HOLD WAITS
@@ -997,11 +1091,14 @@ task automatic test_fallback_in_hold();
   logic [31:0] data;
   logic [31:0] timeouts;
   int          early;
+  int          preset;
   int unsigned applied;
   realtime     result_time;
 
   early = 0;
+  preset = 0;
   void'($value$plusargs("EARLY=%d", early));
+  void'($value$plusargs("PRESET=%d", preset));
   #1;
   partner_defaults();
   power_on();
@@ -1018,24 +1115,27 @@ task automatic test_fallback_in_hold();
     begin
       wait (u_partner.resp_applied != applied);
       u_partner.rx_drop_next = 32'h7FFF_FFFF;
-      $display("cycle %0d: partner served the increment, our frames lost from here", cycle);
+      $display("cycle %0d: partner served the request, our frames lost from here", cycle);
     end
   join_none
-  software_request(32'h0000_0007, 12 * 400, data);          // increment c(+1)
+  if (preset) software_request(32'h0000_002C, 12 * 400, data);   // preset 2
+  else software_request(32'h0000_0007, 12 * 400, data);          // increment c(+1)
   result_time = $realtime;
   $display("cycle %0d: SW_RESULT %08h, partner fallbacks %0d, partner c(+1) %0d", cycle, data, u_partner.fallbacks,
            u_partner.pc[3]);
   if (early) begin
     check(u_partner.fallbacks == 1 && u_partner.fallback_time < result_time,
           "no partner fallback before the result, the hazard is not shown");
-    check(data[2:0] == RES_UPDATED && u_partner.pc[3] == u_partner.recovery_preset[3],
-          $sformatf("result %0d with partner c(+1) %0d, the hazard is not shown", data[2:0], u_partner.pc[3]));
+    check(data[2:0] == RES_UPDATED && u_partner.pc[1] == u_partner.recovery_preset[1]
+          && u_partner.pc[3] == u_partner.recovery_preset[3],
+          $sformatf("result %0d with partner c(-1) %0d c(+1) %0d, the hazard is not shown", data[2:0], u_partner.pc[1],
+                    u_partner.pc[3]));
   end else begin
     check(data[2:0] == RES_FAILED, $sformatf("request ended with %0d, expected failed", data[2:0]));
     check(u_partner.fallbacks == 0, "partner fell back before our request failed");
     read_reg(REG_CNT_TIMEOUT, data);
     check(data - timeouts == 4, $sformatf("CNT_TIMEOUT advanced by %0d, expected 4", data - timeouts));
-    wait (u_partner.fallbacks > 0 || $realtime - result_time > 12 * 100 * tx_period);
+    wait (u_partner.fallbacks > 0 || $realtime - result_time > 12 * (u_partner.fallback_slots + 100) * tx_period);
     check(u_partner.fallbacks == 1, "partner never fell back");
   end
 endtask
@@ -1055,6 +1155,7 @@ task automatic run_recovery_test(input string name);
     "fallback_held_request":   test_fallback_held_request();
     "fallback_in_hold":        test_fallback_in_hold();
     "fallback_next_command":   test_fallback_next_command();
+    "fallback_step_refused":   test_fallback_step_refused();
     default:                   check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
