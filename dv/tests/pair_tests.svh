@@ -206,8 +206,8 @@ task automatic test_pair_blocked(input bit fallback_on);
 
   if (fallback_on) begin
     check(reached, $sformatf("both sides not in mission %0d cycles after START", bound));
-    check(fallbacks[0] + fallbacks[1] > 0, "no fallback counted on either side");
-    check(fallbacks[0] <= 1 && fallbacks[1] <= 1, "more than one fallback on a side");
+    check(fallbacks[0] == 1 && fallbacks[1] == 1, $sformatf("CNT_FALLBACK %0d on A and %0d on B, expected 1 each",
+                                                          fallbacks[0], fallbacks[1]));
     if (reached) check_settled("pair_fallback");
   end else begin
     check(mission_at[0] < 0 && mission_at[1] < 0, "a side reached mission with the fallback off, the start is no deadlock");
