@@ -142,7 +142,7 @@ Third review
      - Two parts whose presets break lock in both directions at once: each blind preset needs the other side's broken receiver.
      - high
      - None yet. Listed in the known issues.
-     - ``pair_fallback``, ``pair_deadlock`` (two blocks back to back), ``fallback_held_request``, ``partner_fallback``, ``make test-model``
+     - ``pair_fallback``, ``pair_deadlock`` (two blocks back to back), ``fallback_held_request``, ``fallback_next_command``, ``fallback_step_refused``, ``fallback_in_hold``, ``partner_fallback``, ``make test-model``
    * - R3-3
      - A receive reset would load the invalid (zero) coefficients into the driver.
      - high
