@@ -8,6 +8,12 @@ function automatic longint recovery_cycles(string name);
     "handshake_count":         return 3000000;
     "bg_abort":                return 600000;
     "slow_partner_done":       return 100000;
+    "climb_block":             return 8000000;
+    "partner_fallback":        return 300000;
+    "fallback_held_request":   return 200000;
+    "fallback_in_hold":        return 200000;
+    "fallback_next_command":   return 100000;
+    "fallback_step_refused":   return 100000;
     default:                   return 0;
   endcase
 endfunction
@@ -617,6 +623,523 @@ task automatic test_slow_partner_done();
   check(data[2:0] == SUP_TRAIN, $sformatf("state %0d after the local-done restart", data[2:0]));
 endtask
 
+// LOCK LOST ON THE CLIMB'S PATH
+
+// The blocked setting is the first step of the first move that the model's
+// climb accepts on this channel, so the block lies on the path the climber
+// takes from its best preset. The model's best preset comes from the result
+// line.
+task automatic read_climb_path(input string path, output int setting [4], output int best, output bit found);
+  int    fd;
+  string line;
+  string kind;
+  int    values [8];
+  bit    in_move;
+  int    first [4];
+  found = 0;
+  best = -1;
+  in_move = 0;
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    check(0, $sformatf("cannot read %s", path));
+    return;
+  end
+  while ($fgets(line, fd)) begin
+    if (line.len() == 0 || line.getc(0) == "#") continue;
+    void'($sscanf(line, "%s", kind));
+    if (kind == "step") begin
+      if ($sscanf(line, "step %d %d %s %d %d %d %d", values[0], values[1], kind, values[2], values[3], values[4],
+                  values[5]) != 7) check(0, $sformatf("unreadable trajectory line: %s", line));
+      if (!in_move) for (int t = 0; t < 4; t++) first[t] = values[2+t];
+      in_move = 1;
+    end else begin
+      in_move = 0;
+      if (kind == "accept" && !found) begin
+        setting = first;
+        found = 1;
+      end
+      if (kind == "result") void'($sscanf(line, "result %d", best));
+    end
+  end
+  $fclose(fd);
+  check(found && best >= 0, $sformatf("no accepted move or no result line in %s", path));
+endtask
+
+int     blocked_arrivals = 0;
+bit     blocked_watch = 0;
+int     blocked_setting [4];
+logic [27:0] partner_coef_seen = '0;
+
+always @(posedge rx_clk) begin
+  if (blocked_watch && partner_coef !== partner_coef_seen) begin
+    bit same;
+    same = 1;
+    for (int t = 0; t < 4; t++) if (tap_of(partner_coef, t) != blocked_setting[t]) same = 0;
+    if (same) begin
+      blocked_arrivals++;
+      $display("cycle %0d: partner applied the blocked setting", cycle);
+    end
+  end
+  partner_coef_seen = partner_coef;
+end
+
+task automatic test_climb_block();
+  string       path;
+  int          best;
+  bit          found;
+  logic [31:0] data;
+  logic [31:0] result;
+  logic [31:0] counts;
+
+  if (!$value$plusargs("TRAJECTORY=%s", path)) begin
+    check(0, "+TRAJECTORY missing");
+    return;
+  end
+  read_climb_path(path, blocked_setting, best, found);
+  if (!found) return;
+  #1;
+  check(!u_afe.block_on, "+BLOCK_COEF given, the test takes its block from the trajectory");
+  u_afe.block_coef = blocked_setting;
+  u_afe.block_on = 1;
+  $display("blocked partner setting %0d %0d %0d %0d, model best preset %0d", blocked_setting[0],
+           blocked_setting[1], blocked_setting[2], blocked_setting[3], best);
+  partner_defaults();
+  power_on();
+  poll_enable = 1;
+  blocked_watch = 1;
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(2);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  write_reg(REG_CNT_LOSS, 0);
+  write_reg(REG_CTRL, 32'h11);                 // START, CLIMB_EN
+  fork partner_finish(); join_none
+
+  // failed ends the wait early, the checks below then report it
+  forever begin
+    rx_cycles(STATE_POLL_CYCLES);
+    read_reg(REG_STATUS, data);
+    if (data[2:0] == SUP_MISSION || data[2:0] == SUP_FAILED || cycle > 7500000) break;
+  end
+  read_reg(REG_STATUS, data);
+  read_reg(REG_HCL_RESULT, result);
+  read_reg(REG_HCL_COUNT, counts);
+  $display("final status %08h, HCL_RESULT %08h, HCL_COUNT %08h, partner %0d %0d %0d %0d, restart causes %s", data,
+           result, counts, u_partner.pc[0], u_partner.pc[1], u_partner.pc[2], u_partner.pc[3],
+           int_list(restart_cause));
+
+  check(data[2:0] == SUP_MISSION, $sformatf("supervisor in state %0d, not mission", data[2:0]));
+  check(blocked_arrivals >= 1, "the climb never reached the blocked setting, the test misses its subject");
+  check(blocked_arrivals <= 1, $sformatf("blocked setting requested %0d times, at most once allowed",
+                                         blocked_arrivals));
+  check(int_list(restart_cause) == $sformatf("%0d", CAUSE_LOCK_LOSS),
+        $sformatf("restart causes %s, expected one lost lock", int_list(restart_cause)));
+  read_reg(REG_CNT_LOSS, data);
+  check(data >= 1, "CNT_LOSS did not count the lost lock");
+  check(result[3:2] == HCL_CONVERGED, $sformatf("climber stopped for reason %0d, not converged", result[3:2]));
+  check(int'(result[1:0]) == best, $sformatf("best preset %0d, the model's is %0d", result[1:0], best));
+  check(result[19:16] == 4'h0, $sformatf("lock-breaking preset mask %h, no preset breaks lock", result[19:16]));
+  check(counts[7:0] <= 80, $sformatf("%0d windows, budget 80", counts[7:0]));
+  check(counts[23:8] <= 250, $sformatf("%0d handshakes, budget 250", counts[23:8]));
+  put_result($sformatf("climb_block windows %0d handshakes %0d blocked_arrivals %0d restarts %0d", counts[7:0],
+                       counts[23:8], blocked_arrivals, restart_at.size()));
+endtask
+
+// PARTNER FALLBACK
+
+// Our receive domain is held in reset, so our serializer sends PCS symbols
+// and the partner, still training, sees no good frame. Its responder must
+// fall back to its recovery preset after its FALLBACK_SLOTS, once, and our
+// training must then reach mission against the recovery preset.
+task automatic test_partner_fallback();
+  logic [31:0] data;
+  longint      released;
+  realtime     released_time;
+  realtime     limit;
+
+  #1;
+  partner_defaults();
+  power_on();
+  poll_enable = 1;
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  check(u_partner.fallbacks == 0, "partner fell back while it received good frames");
+  poll_enable = 0;
+  rx_cycles(16);
+  rx_rst_n = 1'b0;
+  released = cycle;
+  released_time = $realtime;
+  wait (u_partner.fallbacks > 0 || cycle - released > 12 * (u_partner.fallback_slots + 100));
+  check(u_partner.fallbacks == 1, $sformatf("%0d partner fallbacks while our frames were missing",
+                                            u_partner.fallbacks));
+  limit = (u_partner.fallback_slots + 4) * 12 * tx_period + 1344 * tx_period;
+  check(u_partner.fallback_time - released_time <= limit && u_partner.fallback_time - released_time
+        >= (u_partner.fallback_slots - 2) * 12 * tx_period, $sformatf("partner fell back %0t after our frames stopped",
+                                                            u_partner.fallback_time - released_time));
+  for (int t = 0; t < 4; t++) begin
+    check(u_partner.pc[t] == u_partner.recovery_preset[t], $sformatf("partner tap %0d is %0d after the fallback", t,
+                                                                     u_partner.pc[t]));
+    check(u_partner.p_sts[t] == STS_NOT_UPD, $sformatf("partner tap %0d status %0d after the fallback", t,
+                                                       u_partner.p_sts[t]));
+  end
+  rx_cycles(12 * 40);
+  check(u_partner.fallbacks == 1, "a second partner fallback without a good frame between");
+
+  rx_rst_n = 1'b1;
+  rx_cycles(8);
+  poll_enable = 1;
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(1);
+  write_reg(REG_CTRL, 32'h01);                  // START, CLIMB_EN 0
+  fork partner_finish(); join_none
+  wait_dut_state(SUP_MISSION, 12 * 400);
+  read_reg(REG_STATUS, data);
+  check(data[23:16] == 0, $sformatf("%0d restarts after the partner fallback", data[23:16]));
+  check(u_partner.fallbacks == 1, $sformatf("%0d partner fallbacks", u_partner.fallbacks));
+  for (int t = 0; t < 4; t++)
+    check(u_partner.pc[t] == u_partner.recovery_preset[t], $sformatf("partner tap %0d moved to %0d without a request",
+                                                                     t, u_partner.pc[t]));
+endtask
+
+// OUR FALLBACK WITH A PARTNER REQUEST ON THE LINE
+
+// Offsets and reset value of the fallback registers, from the register
+// table of the specification.
+localparam logic [11:0] FALLBACK_CFG_OFFSET    = 12'h03C;
+localparam logic [11:0] RECOVERY_PRESET_OFFSET = 12'h054;
+localparam logic [11:0] CNT_FALLBACK_OFFSET    = 12'h0EC;
+localparam logic [31:0] RECOVERY_PRESET_RESET  = 32'h7C1E_7402;
+
+// The partner's increment on c(+1) is served (or refused, with +INVALID=1
+// while our coefficients are not valid), its reply is lost and the partner
+// falls silent with the increment still on the line. Our responder must
+// fall back FALLBACK_SLOTS slots after START, report not updated, and not
+// serve the held increment again when frames return. A new edge is refused
+// until the partner has set a preset.
+task automatic test_fallback_held_request();
+  logic [31:0] data;
+  logic [15:0] field;
+  int          invalid;
+  int          result;
+  int          slots;
+  bit          ok;
+  longint      started;
+  longint      waited;
+
+  invalid = 0;
+  void'($value$plusargs("INVALID=%d", invalid));
+  slots = 200;
+  #1;
+  partner_defaults();
+  power_on();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(2);
+  u_partner.hs_init(ok);
+  check(ok, "partner init did not complete");
+  if (!invalid) begin
+    u_partner.hs_request(CMD_PRESET, 0, 1, result);
+    check(result == RES_UPDATED, $sformatf("preset 1 request ended with %0d", result));
+  end
+  write_reg(FALLBACK_CFG_OFFSET, 32'(slots));
+  write_reg(REG_RESTART_CFG, 32'd0);
+  write_reg(CNT_FALLBACK_OFFSET, 32'd0);
+
+  // the increment is received, its reply lost
+  u_partner.rx_drop_next = 32'h7FFF_FFFF;
+  field = 16'(REQ_INC) << 6;
+  u_partner.tx_req = field;
+  waited = cycle;
+  forever begin
+    read_reg(REG_RX_FIELDS, data);
+    if (data[15:0] == field || cycle - waited > 12 * 40) break;
+    rx_cycles(24);
+  end
+  check(data[15:0] == field, "our receiver never took the partner's increment");
+  rx_cycles(12 * 4);
+  read_reg(REG_LOCAL_COEF, data);
+  if (invalid) check(data == 32'h0, $sformatf("LOCAL_COEF %08h with coefficients not valid", data));
+  else check($signed(data[30:24]) == u_partner.preset_tab[1][3] + 1, $sformatf("increment not served, LOCAL_COEF %08h",
+                                                                               data));
+
+  // silence, training and the fallback
+  u_partner.go_silent();
+  rx_cycles(12 * 8);
+  read_reg(REG_STATUS, data);
+  check(!data[8], "still locked to a silent partner");
+  write_reg(REG_CTRL, 32'h01);                  // START, CLIMB_EN 0
+  started = cycle;
+  forever begin
+    read_reg(CNT_FALLBACK_OFFSET, data);
+    if (data[15:0] != 0 || cycle - started > 12 * (slots + 100)) break;
+    rx_cycles(12);
+  end
+  $display("fallback seen %0d cycles after START", cycle - started);
+  check(data[15:0] == 1, $sformatf("CNT_FALLBACK %0d while the partner is silent", data[15:0]));
+  check(cycle - started >= 12 * (slots - 2) && cycle - started <= 12 * (slots + 4),
+        $sformatf("fallback %0d cycles after START, FALLBACK_SLOTS is %0d slots", cycle - started, slots));
+  expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after the fallback");
+  expect_reg(REG_LOCAL_STS, 32'h100, 32'h1FF, "LOCAL_STS after the fallback");
+
+  // frames return with the increment still on the line
+  u_partner.rx_drop_next = 0;
+  u_partner.resume();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(8);
+  expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF with the increment held");
+  expect_reg(REG_LOCAL_STS, 32'h100, 32'h1FF, "LOCAL_STS with the increment held");
+  check(u_partner.status_of(u_partner.rx_sts, 3) == STS_NOT_UPD,
+        $sformatf("partner sees c(+1) status %0d for its held increment", u_partner.status_of(u_partner.rx_sts, 3)));
+
+  // a new edge is refused until a preset, then served
+  u_partner.tx_req = 16'h0000;
+  u_partner.wait_good_frames(4);
+  u_partner.tx_req = field;
+  u_partner.wait_good_frames(6);
+  expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after a new increment");
+  check(u_partner.status_of(u_partner.rx_sts, 3) == STS_NOT_UPD,
+        $sformatf("partner sees c(+1) status %0d for a new increment before a preset",
+                  u_partner.status_of(u_partner.rx_sts, 3)));
+  u_partner.tx_req = 16'h0000;
+  u_partner.wait_good_frames(4);
+  u_partner.hs_request(CMD_PRESET, 0, 2, result);
+  check(result == RES_UPDATED, $sformatf("preset 2 request ended with %0d", result));
+  u_partner.hs_request(CMD_INC, 3, 0, result);
+  check(result == RES_UPDATED, $sformatf("increment after the preset ended with %0d", result));
+  read_reg(REG_LOCAL_COEF, data);
+  check($signed(data[30:24]) == u_partner.preset_tab[2][3] + 1 && $signed(data[14:8]) == u_partner.preset_tab[2][1],
+        $sformatf("LOCAL_COEF %08h after preset 2 and an increment", data));
+  expect_reg(CNT_FALLBACK_OFFSET, 32'd1, 32'hFFFF, "CNT_FALLBACK");
+endtask
+
+// PARTNER COMMAND AFTER OUR FALLBACK
+
+// The partner has finished init and waits in ready. Its setting then breaks
+// our lock (its responder frozen, so our blind presets cannot move it), and
+// our responder falls back. The partner's next command never reaches us, so
+// no status it receives may answer it and the command must end failed.
+bit     reply_watch = 0;
+int     false_replies = 0;
+
+initial forever begin
+  @(u_partner.rx_good_ev);
+  if (reply_watch && u_partner.status_of(u_partner.rx_sts, 3) != STS_NOT_UPD) begin
+    false_replies++;
+    $display("cycle %0d: partner received c(+1) status %0d for a request we never received", cycle,
+             u_partner.status_of(u_partner.rx_sts, 3));
+  end
+end
+
+task automatic test_fallback_next_command();
+  logic [31:0] data;
+  int          result;
+  int          slots;
+  bit          ok;
+  longint      started;
+
+  slots = 300;
+  #1;
+  partner_defaults();
+  power_on();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(2);
+  u_partner.hs_init(ok);
+  check(ok, "partner init did not complete");
+  write_reg(FALLBACK_CFG_OFFSET, 32'(slots));
+  write_reg(REG_RESTART_CFG, 32'd15);
+  write_reg(CNT_FALLBACK_OFFSET, 32'd0);
+
+  u_partner.resp_frozen = 1;
+  for (int t = 0; t < 4; t++) u_afe.block_coef[t] = int'(u_partner.pc[t]);
+  u_afe.block_on = 1;
+  rx_cycles(12 * 8);
+  read_reg(REG_STATUS, data);
+  check(!data[8], "still locked through the blocked setting");
+  write_reg(REG_CTRL, 32'h01);                  // START, CLIMB_EN 0
+  started = cycle;
+  forever begin
+    read_reg(CNT_FALLBACK_OFFSET, data);
+    if (data[15:0] != 0 || cycle - started > 12 * (slots + 100)) break;
+    rx_cycles(12);
+  end
+  check(data[15:0] == 1, $sformatf("CNT_FALLBACK %0d with our receiver blocked", data[15:0]));
+  expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after the fallback");
+  expect_reg(REG_LOCAL_STS, 32'h100, 32'h1FF, "LOCAL_STS after the fallback");
+
+  reply_watch = 1;
+  u_partner.hs_request(CMD_INC, 3, 0, result);
+  reply_watch = 0;
+  check(false_replies == 0, $sformatf("%0d partner frames answered a request we never received", false_replies));
+  check(result == RES_FAILED, $sformatf("partner command ended with %0d, expected failed", result));
+  expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after the partner's command");
+  u_afe.block_on = 0;
+  u_partner.resp_frozen = 0;
+endtask
+
+// PARTNER STEP ACROSS OUR FALLBACK
+
+// The partner knows our coefficients from a preset. Its setting then breaks
+// our lock (its responder frozen), and just before our fallback it sends an
+// increment whose first frames are lost. Once the block is released the
+// increment arrives as an edge, which must be refused with not updated, so
+// the partner's command ends failed. Its next preset is served, and steps
+// after it.
+task automatic test_fallback_step_refused();
+  logic [31:0] data;
+  int          result;
+  int          slots;
+  bit          ok;
+  longint      started;
+  int unsigned timeouts;
+
+  slots = 200;
+  #1;
+  partner_defaults();
+  power_on();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(2);
+  u_partner.hs_init(ok);
+  check(ok, "partner init did not complete");
+  u_partner.hs_request(CMD_PRESET, 0, 1, result);
+  check(result == RES_UPDATED, $sformatf("preset 1 request ended with %0d", result));
+  write_reg(FALLBACK_CFG_OFFSET, 32'(slots));
+  write_reg(REG_RESTART_CFG, 32'd15);
+  write_reg(CNT_FALLBACK_OFFSET, 32'd0);
+
+  u_partner.resp_frozen = 1;
+  for (int t = 0; t < 4; t++) u_afe.block_coef[t] = int'(u_partner.pc[t]);
+  u_afe.block_on = 1;
+  write_reg(REG_CTRL, 32'h01);                  // START, CLIMB_EN 0
+  started = cycle;
+
+  // the increment goes out ten slots before the fallback
+  timeouts = u_partner.timeouts;
+  fork
+    begin
+      rx_cycles(12 * (slots - 10));
+      u_partner.hs_request(CMD_INC, 3, 0, result);
+    end
+    begin
+      forever begin
+        read_reg(CNT_FALLBACK_OFFSET, data);
+        if (data[15:0] != 0 || cycle - started > 12 * (slots + 100)) break;
+        rx_cycles(12);
+      end
+      check(data[15:0] == 1, $sformatf("CNT_FALLBACK %0d with our receiver blocked", data[15:0]));
+      expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after the fallback");
+      u_afe.block_on = 0;
+      u_partner.resp_frozen = 0;
+      $display("cycle %0d: fallback seen, block released", cycle);
+
+      // the increment arrives as an edge and is refused
+      started = cycle;
+      forever begin
+        read_reg(REG_RX_FIELDS, data);
+        if (data[15:0] == 16'(REQ_INC) << 6 || cycle - started > 12 * 60) break;
+        rx_cycles(12);
+      end
+      check(data[15:0] == 16'(REQ_INC) << 6, $sformatf("the increment never reached us, RX_FIELDS %08h", data));
+      rx_cycles(12 * 4);
+      expect_reg(REG_LOCAL_STS, 32'h100, 32'h1FF, "LOCAL_STS with the increment refused");
+    end
+  join
+  check(result == RES_FAILED, $sformatf("partner increment across the fallback ended with %0d, expected failed",
+                                        result));
+  check(u_partner.timeouts - timeouts == 4, $sformatf("partner send timed out %0d times, expected 4",
+                                                      u_partner.timeouts - timeouts));
+  expect_reg(REG_LOCAL_COEF, RECOVERY_PRESET_RESET, 32'h7F7F_7F7F, "LOCAL_COEF after the refused increment");
+
+  u_partner.hs_request(CMD_PRESET, 0, 1, result);
+  check(result == RES_UPDATED, $sformatf("preset after the fallback ended with %0d", result));
+  u_partner.hs_request(CMD_INC, 3, 0, result);
+  check(result == RES_UPDATED, $sformatf("increment after the preset ended with %0d", result));
+  read_reg(REG_LOCAL_COEF, data);
+  check($signed(data[30:24]) == u_partner.preset_tab[1][3] + 1, $sformatf("LOCAL_COEF %08h after the preset and an increment",
+                                                                     data));
+endtask
+
+// PARTNER FALLBACK WHILE OUR HOLD WAITS
+
+// Runs one software request and returns SW_RESULT once busy falls.
+task automatic software_request(input logic [31:0] command, input longint timeout_cycles, output logic [31:0] data);
+  longint start;
+  write_reg(REG_SW_REQ, command | 32'h8000_0000);
+  start = cycle;
+  forever begin
+    rx_cycles(12);
+    read_reg(REG_SW_RESULT, data);
+    if (!data[8]) return;
+    if (cycle - start > timeout_cycles) begin
+      check(0, $sformatf("software request %08h still busy after %0d cycles", command, timeout_cycles));
+      return;
+    end
+  end
+endtask
+
+// The partner serves our increment and then loses every frame of ours, so
+// our hold never sees not updated. With the partner's FALLBACK_SLOTS above
+// our wait bound (REQ_TIMEOUT x (REQ_RETRIES + 1) slots) the request must
+// end failed before the partner falls back. With +EARLY=1 and a partner
+// FALLBACK_SLOTS below that bound, the fallback's not updated ends our hold
+// and the step is reported updated on a partner that holds its recovery
+// preset, which is the hazard the bound avoids. That run passes when the
+// hazard is seen.
+task automatic test_fallback_in_hold();
+  logic [31:0] data;
+  logic [31:0] timeouts;
+  int          early;
+  int          preset;
+  int unsigned applied;
+  realtime     result_time;
+
+  early = 0;
+  preset = 0;
+  void'($value$plusargs("EARLY=%d", early));
+  void'($value$plusargs("PRESET=%d", preset));
+  #1;
+  partner_defaults();
+  power_on();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  check(early ? u_partner.fallback_slots < 4 * 32 : u_partner.fallback_slots > 4 * 32 + 8,
+        $sformatf("partner FALLBACK_SLOTS %0d on the wrong side of the wait bound", u_partner.fallback_slots));
+  software_request(32'h0000_000C, 12 * 400, data);          // preset 0
+  check(data[2:0] == RES_UPDATED, $sformatf("preset request ended with %0d", data[2:0]));
+  read_reg(REG_CNT_TIMEOUT, timeouts);
+
+  applied = u_partner.resp_applied;
+  fork
+    begin
+      wait (u_partner.resp_applied != applied);
+      u_partner.rx_drop_next = 32'h7FFF_FFFF;
+      $display("cycle %0d: partner served the request, our frames lost from here", cycle);
+    end
+  join_none
+  if (preset) software_request(32'h0000_002C, 12 * 400, data);   // preset 2
+  else software_request(32'h0000_0007, 12 * 400, data);          // increment c(+1)
+  result_time = $realtime;
+  $display("cycle %0d: SW_RESULT %08h, partner fallbacks %0d, partner c(+1) %0d", cycle, data, u_partner.fallbacks,
+           u_partner.pc[3]);
+  if (early) begin
+    check(u_partner.fallbacks == 1 && u_partner.fallback_time < result_time,
+          "no partner fallback before the result, the hazard is not shown");
+    check(data[2:0] == RES_UPDATED && u_partner.pc[1] == u_partner.recovery_preset[1]
+          && u_partner.pc[3] == u_partner.recovery_preset[3],
+          $sformatf("result %0d with partner c(-1) %0d c(+1) %0d, the hazard is not shown", data[2:0], u_partner.pc[1],
+                    u_partner.pc[3]));
+  end else begin
+    check(data[2:0] == RES_FAILED, $sformatf("request ended with %0d, expected failed", data[2:0]));
+    check(u_partner.fallbacks == 0, "partner fell back before our request failed");
+    read_reg(REG_CNT_TIMEOUT, data);
+    check(data - timeouts == 4, $sformatf("CNT_TIMEOUT advanced by %0d, expected 4", data - timeouts));
+    wait (u_partner.fallbacks > 0 || $realtime - result_time > 12 * (u_partner.fallback_slots + 100) * tx_period);
+    check(u_partner.fallbacks == 1, "partner never fell back");
+  end
+endtask
+
 // TEST SELECTION
 
 task automatic run_recovery_test(input string name);
@@ -627,6 +1150,12 @@ task automatic run_recovery_test(input string name);
     "handshake_count":         test_handshake_count();
     "bg_abort":                test_bg_abort();
     "slow_partner_done":       test_slow_partner_done();
+    "climb_block":             test_climb_block();
+    "partner_fallback":        test_partner_fallback();
+    "fallback_held_request":   test_fallback_held_request();
+    "fallback_in_hold":        test_fallback_in_hold();
+    "fallback_next_command":   test_fallback_next_command();
+    "fallback_step_refused":   test_fallback_step_refused();
     default:                   check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
