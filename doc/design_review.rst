@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed three times by readers who had only the requirements
+The plan was reviewed four times by readers who had only the requirements
 and the plan. The third review covered the changes made for the second. They worked concrete cases through it and reported the faults they could
 show. Each fault is listed below with the fix that went into the
 specification and the test, checker or run that covers it. Test names are
@@ -203,15 +203,66 @@ fallback.
      - The fallback set every tap status to updated. The partner's engine in ready sees updated, and its next command takes the fallback as the reply to a request that was never served.
      - high
      - The fallback leaves every status not updated.
-     - ``make model``
+     - ``make model``, ``fallback_next_command``, ``fallback_held_request``
    * - PM-2
      - A tap step that reaches the responder after a fallback is served from the recovery preset. The partner reports the step from the setting it knows and its climber records a wrong offset.
      - medium
      - From a fallback until a preset is served, tap edges are refused with the status left not updated. The partner's command times out and its restart begins with a preset.
-     - ``make model``, responder checker (``a_no_step_until_preset``)
+     - ``make model``, ``fallback_step_refused``, responder checker (``a_no_step_until_preset``)
    * - PM-3
      - With FALLBACK_SLOTS below the partner's longest wait, the fallback's not-updated statuses end a hold that waits after a served request, and the partner reports the request done on the recovery preset.
      - medium
      - The specification bounds FALLBACK_SLOTS below by (REQ_RETRIES + 1) x REQ_TIMEOUT slots plus the round trip. The reset value is far above it.
-     - ``make model``
+     - ``make model``, ``fallback_in_hold``
 
+
+Fourth review
+-------------
+
+The fallback and the climber's marked settings were reviewed by a reader who
+had only the requirements and the change to the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R4-1
+     - The fallback reports updated, which answers a partner request that was never served, so the partner takes the recovery preset for the setting it asked for.
+     - high
+     - The fallback leaves the statuses not updated (the same fault as PM-1).
+     - ``fallback_next_command``, ``make model``
+   * - R4-2
+     - The count is held at 0 outside training and the supervisor reaches failed first, so the deadlock still ends in failed.
+     - high
+     - The count runs through restarts and in failed. The default FALLBACK_SLOTS of 1,024 lies between four and nine restart periods of the default timers, so the fallback comes in training. The first default of 1,536 slots lost this race in the two-part test.
+     - ``pair_fallback`` (default timers and MAX_RESTARTS 15)
+   * - R4-3
+     - The lower bound named the partner's blind pass, so a part whose own receiver alone is broken falls back before its own blind passes over the presets are done.
+     - medium
+     - FALLBACK_SLOTS must exceed four restart periods and the partner's longest wait.
+     - ``partner_fallback``, ``lock_recovery``
+   * - R4-4
+     - The recovery preset is loaded without a limit check and can lie outside limits that software lowered.
+     - medium
+     - None in hardware. It is loaded as programmed, like the presets, and the specification requires software to program it inside the limits.
+     - top-level checker (driver limits)
+   * - R4-5
+     - Four marked settings are fewer than MAX_RESTARTS, so a fifth lock-breaking setting makes the oldest one requested again.
+     - medium
+     - None. Listed in the known issues.
+     - ``climber`` unit test (replacement of the oldest)
+   * - R4-6
+     - A step answered maximum or minimum was not applied, yet it was marked, and the setting that really broke lock stays unmarked.
+     - medium
+     - A refused step no longer counts as requested, so the mark goes to the farthest setting applied or in flight.
+     - ``climber`` unit test
+   * - R4-7
+     - A lock loss caused by the partner (its transmit reset) during our move marks a setting of ours that held lock.
+     - low
+     - None. Listed in the known issues.
+     - not covered

@@ -317,16 +317,19 @@ inside the limits, as for the presets.
 The coefficients, statuses and CNT_FALLBACK change in the second cycle
 after the slot tick of the fallback.
 
-FALLBACK_SLOTS must exceed the blind passes over all four presets, about
-five times LOCK_TIMEOUT plus 2 x BLIND_SLOTS each time, so that a part whose
-own receiver alone is broken recovers by its own blind passes first. It must
-also exceed the partner's longest wait, (REQ_RETRIES + 1) x REQ_TIMEOUT
-slots plus the round trip. A shorter count can fall back while the
-partner's hold still waits for not updated after a served request, and the
-partner then reports the request done on the recovery preset. The
-default of 1,536 slots covers the default timers. With the default timers
-the fallback comes before MAX_RESTARTS runs out. With shorter timers the
-supervisor can reach failed first; the count then runs on in failed, and
+A part that cannot lock restarts once every restart period, the shorter of
+LOCK_TIMEOUT and 2 x BLIND_SLOTS + HOLD_MIN + (REQ_RETRIES + 1) x
+REQ_TIMEOUT slots (152 slots with the default timers), and its supervisor
+enters failed at restart MAX_RESTARTS + 1. FALLBACK_SLOTS must exceed four
+restart periods, so that a part whose own receiver alone is broken recovers
+by its blind passes over the presets first. It must also exceed the
+partner's longest wait, (REQ_RETRIES + 1) x REQ_TIMEOUT slots plus the round
+trip. A shorter count can fall back while the partner's hold still waits for
+not updated after a served request, and the partner then reports the request
+done on the recovery preset. It should stay below MAX_RESTARTS + 1 restart
+periods, so that the fallback comes in training. The default of 1,024 slots
+lies between 4 and 9 periods of the default timers. With other timers the
+supervisor can reach failed first. The count then runs on in failed, and
 after the fallback a START trains normally. Loading RECOVERY_PRESET changes
 the signal that the partner receives, so its reset value is one that opens
 the PAM2 marker and trailer on every channel of the channel model.
@@ -584,7 +587,7 @@ offset  name             type  fields
                                (4096)
 0x034   FAULT_TIMER      RW    [15:0] FAULT_SLOTS (16)
 0x038   LOCK_CFG         RW    [3:0] LOCK_GOOD (3), [7:4] LOSS_BAD (4)
-0x03C   FALLBACK_CFG     RW    [15:0] FALLBACK_SLOTS (1536)
+0x03C   FALLBACK_CFG     RW    [15:0] FALLBACK_SLOTS (1024)
 0x040   TAP_LIMIT0..3    RW    one word per tap at 0x040 + 4t: [6:0] minimum,
                                [14:8] maximum (defaults below)
 0x050   SUM_LIMIT        RW    [8:0] SUM_MAX (48)

@@ -8,11 +8,14 @@ listed here with its reason. A test marked ``xfail`` in a test list runs in
 Open design issues
 ------------------
 
-- Two parts whose presets break frame lock in both directions at once are
-  freed by the responder's fallback to its recovery preset (design review
-  R3-2). The fallback is built and the protocol model shows that the
-  deadlock can always be left, but no test runs two instances back to back
-  yet, so the recovery has not been shown in simulation.
+- The hill climber keeps four marked settings, fewer than MAX_RESTARTS. A
+  climb that meets a fifth lock-breaking setting replaces the oldest mark,
+  and that setting can be requested again after a later restart (design
+  review R4-5).
+- A lock loss that the partner causes during one of our moves, for example
+  by its own transmit reset, still marks the setting of the move, although
+  it held lock. That setting is then left out for the rest of the training
+  (design review R4-7).
 - Hold repair in layout adds 4,092 buffers (14% of the cell area), about
   70% of them behind the input ports. The minimum input delay of 0 is taken
   from the ideal clock edge, while the registers behind the ports see the

@@ -195,7 +195,7 @@
 /* FALLBACK_CFG, 0 turns the fallback off */
 #define BLT_FALLBACK_CFG_SLOTS_SHIFT 0
 #define BLT_FALLBACK_CFG_SLOTS_MASK  0xFFFFu
-#define BLT_FALLBACK_CFG_RESET       0x00000600u
+#define BLT_FALLBACK_CFG_RESET       0x00000400u
 
 /* TAP_LIMIT0..3, two's complement codes */
 #define BLT_TAP_LIMIT_MIN_SHIFT      0

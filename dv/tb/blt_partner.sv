@@ -138,7 +138,7 @@ module blt_partner #(
   bit                retrain_on_frames = 1;
 
   // fallback to the recovery preset, off with fallback_slots 0
-  int                fallback_slots = 1536;
+  int                fallback_slots = 1024;
   logic signed [6:0] recovery_preset [0:3];
   int                fallback_count = 0;      // slots in training since the last good frame
   int unsigned       fallbacks = 0;

@@ -15,7 +15,7 @@ localparam logic [11:0] FALLBACK_CFG_OFFSET    = 12'h03C;
 localparam logic [11:0] RECOVERY_PRESET_OFFSET = 12'h054;
 localparam logic [11:0] CNT_FALLBACK_OFFSET    = 12'h0EC;
 localparam logic [31:0] RECOVERY_PRESET_RESET  = 32'h7C1E_7402;
-localparam int          FALLBACK_SLOTS_RESET   = 1536;
+localparam int          FALLBACK_SLOTS_RESET   = 1024;
 
 // STATUS POLLING
 

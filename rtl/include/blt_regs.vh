@@ -52,7 +52,7 @@ localparam [11:0] REG_CNT_FALLBACK = 12'h0EC;
 localparam [31:0] BLT_ID_VALUE    = 32'h424C_5401;    // "BLT", revision 1
 
 // FALLBACK_CFG and RECOVERY_PRESET reset values
-localparam [15:0] FALLBACK_SLOTS_INIT  = 16'd1536;
+localparam [15:0] FALLBACK_SLOTS_INIT  = 16'd1024;
 localparam [27:0] RECOVERY_PRESET_INIT = {-7'sd4, 7'sd30, -7'sd12, 7'sd2};  // c(+1) .. c(-2)
 
 // CTRL
