@@ -558,7 +558,8 @@ writes without an error. Unlisted bits read 0.
 ======  ===============  ====  =================================================
 offset  name             type  fields
 ======  ===============  ====  =================================================
-0x000   ID               RO    0x424C5401
+0x000   ID               RO    0x424C5410: [31:8] "BLT", [7:4] major version (1),
+                               [3:0] minor version (0)
 0x004   BUILD            RO    [0] BG_MONITOR, [1] CM2_SEARCH, [15:8] lanes
                                (112), [19:16] coefficient width (7), [23:20]
                                frame words (12)

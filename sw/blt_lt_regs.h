@@ -60,7 +60,7 @@
 #define BLT_FIELD_SET(name, val)  (((uint32_t)(val) & name##_MASK) << name##_SHIFT)
 
 /* ID */
-#define BLT_ID_VALUE              0x424C5401u
+#define BLT_ID_VALUE              0x424C5410u   /* "BLT", version 1.0 */
 
 /* BUILD */
 #define BLT_BUILD_BG_MONITOR_SHIFT   0

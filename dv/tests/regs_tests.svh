@@ -48,7 +48,7 @@ function automatic void build_table();
   logic [31:0] build_value;
   build_value = {8'd0, 4'd12, 4'd7, 8'd112, 6'd0, 1'(CM2_SEARCH), 1'(BG_MONITOR)};
   regs = {};
-  add_reg("ID",          12'h000, RO,  32'h0,        32'h424C_5401, 32'hFFFF_FFFF);
+  add_reg("ID",          12'h000, RO,  32'h0,        32'h424C_5410, 32'hFFFF_FFFF);
   add_reg("BUILD",       12'h004, RO,  32'h0,        build_value,   32'hFFFF_FFFF);
   add_reg("CTRL",        12'h008, RW,  32'h0000_0078, 32'h0000_0010, 32'hFFFF_FFFF);
   add_reg("STATUS",      12'h00C, RO,  32'h0,        32'h0,         32'hFFFF_F28F);
@@ -204,7 +204,7 @@ task automatic test_reg_reset_values();
            data[0], data[1], data[15:8], data[19:16], data[23:20]);
   check(data[0] == 1'(BG_MONITOR), $sformatf("BUILD reports BG_MONITOR %0d in a build with %0d", data[0], BG_MONITOR));
   check(data[1] == 1'(CM2_SEARCH), $sformatf("BUILD reports CM2_SEARCH %0d in a build with %0d", data[1], CM2_SEARCH));
-  expect_reg(REG_ID, 32'h424C_5401, 32'hFFFF_FFFF, "ID");
+  expect_reg(REG_ID, 32'h424C_5410, 32'hFFFF_FFFF, "ID");
 
   // the transmit side is out of reset, so transmit ready is 1
   read_reg(REG_STATUS, data);
@@ -751,7 +751,7 @@ task automatic test_reg_reset_access();
     begin
       for (int k = 0; k < 40; k++) begin
         apb(0, REG_ID, 32'h0, data, error);
-        check(!error && data == 32'h424C_5401, $sformatf("ID read during reset traffic: error %0d data 0x%08h", error,
+        check(!error && data == 32'h424C_5410, $sformatf("ID read during reset traffic: error %0d data 0x%08h", error,
                                                          data));
       end
     end

@@ -49,7 +49,7 @@ localparam [11:0] REG_CNT_RETRY   = 12'h0E4;
 localparam [11:0] REG_CNT_RESTART = 12'h0E8;
 localparam [11:0] REG_CNT_FALLBACK = 12'h0EC;
 
-localparam [31:0] BLT_ID_VALUE    = 32'h424C_5401;    // "BLT", revision 1
+localparam [31:0] BLT_ID_VALUE    = 32'h424C_5410;    // "BLT", version 1.0
 
 // FALLBACK_CFG and RECOVERY_PRESET reset values
 localparam [15:0] FALLBACK_SLOTS_INIT  = 16'd1024;
