@@ -563,7 +563,7 @@ task automatic window_meetings();
   for (int delta = -2; delta <= 2; delta++) begin
     eye_window(delta, REG_IRQ_STATUS, 32'h20, 0, rose, set_edge, value);
     edge_at = write_edge[REG_IRQ_STATUS];
-    $display("W1C at set %+0d: irq %s, bit afterwards %0d", delta, rose ? "rose" : "silent", value[IRQ_EYE_DONE]);
+    $display("W1C at set %0d: irq %s, bit afterwards %0d", delta, rose ? "rose" : "silent", value[IRQ_EYE_DONE]);
     check(rose || value[IRQ_EYE_DONE], $sformatf("eye-done event lost to a W1C write %0d edges from the set", delta));
     if (rose) check(set_edge == edge_at - delta, $sformatf("window length changed: set at %0d, expected %0d", set_edge,
                                                            edge_at - delta));
@@ -592,7 +592,7 @@ task automatic window_meetings();
   // CNT_WINDOW cleared around its step
   for (int delta = count_shift - 1; delta <= count_shift + 1; delta++) begin
     eye_window(delta, REG_CNT_WINDOW, 32'h0, 0, rose, set_edge, value);
-    $display("CNT_WINDOW clear at step %+0d: reads %0d", delta - count_shift, value);
+    $display("CNT_WINDOW clear at step %0d: reads %0d", delta - count_shift, value);
     if (delta <= count_shift)
       check(value == 1, $sformatf("CNT_WINDOW cleared %0d edges from its step reads %0d, expected 1",
                                   delta - count_shift, value));
