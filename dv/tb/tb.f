@@ -8,6 +8,8 @@ dv/tb/blt_apb_bfm.sv
 dv/tb/blt_tx_monitor.sv
 dv/checkers/blt_top_checker.sv
 dv/checkers/blt_top_bind.sv
+dv/checkers/blt_cover.sv
+dv/checkers/blt_climb_cover.sv
 dv/checkers/blt_bundle_checker.sv
 dv/checkers/blt_deframer_checker.sv
 dv/checkers/blt_eye_checker.sv
