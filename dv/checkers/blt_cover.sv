@@ -116,7 +116,15 @@ module blt_cover #(
   always @(posedge rx_clk) restart_q <= rx_rst_n && sup_restart_pulse;
 
   covergroup restart_cg @(posedge rx_clk iff (rx_rst_n && restart_q));
-    cause : coverpoint sup_last_cause {bins code[] = {[CAUSE_REQ_FAIL : CAUSE_PARTNER]};}
+    cause : coverpoint sup_last_cause {
+      bins req_fail = {CAUSE_REQ_FAIL};
+      bins no_lock = {CAUSE_NO_LOCK};
+      bins lock_loss = {CAUSE_LOCK_LOSS};
+      bins timer = {CAUSE_TIMER};
+      bins software = {CAUSE_SOFTWARE};
+      bins tx_reset = {CAUSE_TX_RESET};
+      bins partner = {CAUSE_PARTNER};
+    }
   endgroup
 
   restart_cg restart_cov = new();
