@@ -12,7 +12,7 @@ CC        ?= gcc
 
 include tools/tools.mk
 
-.PHONY: all check-tools lint lint-options test elab model synth clean test-model test-unit test-top test-regs test-recovery test-train
+.PHONY: all check-tools lint lint-options test elab model synth clean test-model test-unit test-top test-regs test-recovery test-train coverage
 
 all: lint test elab
 
@@ -66,6 +66,32 @@ test-train:
 	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
 	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_link.f TB_TOP=tb_link bash dv/run_tests.sh dv/tests/train.list $(BUILD)/train/logs
 	$(PYTHON) dv/tests/check_train.py
+
+# COVERAGE
+# Verilator runs the coverage list, one build per bench and parameter set, and
+# the merged line and branch figures of each build must reach COVERAGE_LIMIT.
+# Every build is made first and in parallel, then shared by the tests.
+COVERAGE       := $(BUILD)/coverage
+COVERAGE_LIMIT := 90
+COVERAGE_RUN    = bash dv/coverage/vlt_run.sh {work} {top} {seed} {files}
+
+coverage:
+	@command -v $(VERILATOR) > /dev/null && command -v verilator_coverage > /dev/null \
+	  || { echo "missing tool: verilator or verilator_coverage"; exit 1; }
+	rm -rf $(COVERAGE)/runs $(COVERAGE)/bin $(COVERAGE)/builds
+	mkdir -p $(COVERAGE)/train
+	awk '!/^[[:space:]]*(#|$$)/ { params = ""; \
+	  for (i = 5; i <= NF; i++) if ($$i ~ /^-G/) params = params " " $$i; \
+	  if (!(($$2 $$3 params) in seen)) { seen[$$2 $$3 params] = 1; print "build" ++n, $$2, $$3, 1 params } }' \
+	  dv/coverage/coverage.list > $(COVERAGE)/builds.list
+	JOBS=$(JOBS) SIM_RUN="$(COVERAGE_RUN)" VLT_BUILD_ONLY=1 \
+	  VERILATOR=$(VERILATOR) VLT_BIN=$(abspath $(COVERAGE)/bin) \
+	  bash dv/run_tests.sh $(COVERAGE)/builds.list $(COVERAGE)/builds
+	JOBS=$(JOBS) SIM_RUN="$(COVERAGE_RUN)" SIM_RANDOM_INIT="+verilator+rand+reset+2" \
+	  VERILATOR=$(VERILATOR) VLT_BIN=$(abspath $(COVERAGE)/bin) \
+	  bash dv/run_tests.sh dv/coverage/coverage.list $(COVERAGE)/runs
+	$(PYTHON) dv/coverage/report.py $(COVERAGE)/runs $(COVERAGE) dv/coverage/exclusions.txt \
+	  rtl/blt_rtl.f $(COVERAGE_LIMIT)
 
 # ELAB
 elab: $(addprefix elab-,$(BUILDS))
