@@ -29,4 +29,5 @@ Checks not yet run
 - ``make pnr`` (place and route at both corners), the equivalence check of
   the routed netlist, and the gate-level test from an unknown start state.
   These are release checks and have not been run.
-- Line and branch coverage and the formal proofs are not part of CI yet.
+- Line and branch coverage (``make coverage``) and the formal proofs are not
+  part of CI yet.
