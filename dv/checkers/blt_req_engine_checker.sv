@@ -18,6 +18,7 @@ module blt_req_engine_checker (
 );
 
   localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_BLIND = 3'd1;
   localparam logic [2:0] ST_READY = 3'd3;
   localparam logic [2:0] ST_SEND = 3'd4;
   localparam logic [2:0] ST_HOLD = 3'd5;
@@ -68,6 +69,60 @@ module blt_req_engine_checker (
   ) == ST_SEND |-> tx_req_field == $past(
       tx_req_field
   ));
+
+  // RELEASE OF THE LAST REQUEST
+  // A request is released by a good frame that comes while hold goes out and
+  // reports not updated for its tap, or for all four after a preset or a reset.
+  logic [15:0] field_q;
+  logic released_q;
+  logic all_taps_q;
+  logic [1:0] last_tap_q;
+  logic outstanding_q;
+  logic [1:0] edge_tap;
+
+  wire holding = tx_req_field == 16'h0000;
+  wire request_edge = field_q == 16'h0000 && !holding;
+  wire release_seen = frame_good && holding &&
+      (all_taps_q ? rx_sts_field[7:0] == 8'h00 : rx_sts_field[2*last_tap_q+:2] == 2'b00);
+
+  always_comb begin
+    edge_tap = 2'd0;
+    for (int tap = 1; tap < 4; tap++) if (tap_active[tap]) edge_tap = 2'(tap);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      field_q       <= 16'h0000;
+      released_q    <= 1'b0;
+      all_taps_q    <= 1'b1;
+      last_tap_q    <= 2'd0;
+      outstanding_q <= 1'b0;
+    end else begin
+      field_q <= tx_req_field;
+      if (request_edge) begin
+        released_q <= 1'b0;
+        all_taps_q <= tx_req_field[8];
+        last_tap_q <= edge_tap;
+      end else if (release_seen) begin
+        released_q <= 1'b1;
+      end
+      outstanding_q <= (outstanding_q && !res_valid) || accept;
+    end
+  end
+
+  a_level_through_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      holding || field_q == 16'h0000 || tx_req_field == field_q);
+
+  a_edge_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_edge |-> released_q || (state == ST_BLIND && tx_req_field[8]));
+
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !outstanding_q || res_valid);
+
+  a_result_for_command :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> outstanding_q);
 
   // RESULTS
   a_result_ends_command :
