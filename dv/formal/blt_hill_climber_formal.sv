@@ -1,0 +1,104 @@
+module blt_hill_climber_formal #(
+    parameter CM2_SEARCH = 1
+) (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        start,
+    input wire        abort,
+    input wire [ 7:0] cfg_win_budget,
+    input wire [ 9:0] cfg_hs_budget,
+    input wire        lock_loss,
+    input wire        cmd_ready,
+    input wire        res_valid,
+    input wire [ 2:0] res_code,
+    input wire        win_done,
+    input wire [ 7:0] min_height,
+    input wire [23:0] closed_fig
+);
+
+  // START IN RESET
+  reg first = 1'b1;
+
+  always @(posedge clk) first <= 1'b0;
+  always @* if (first) assume (!rst_n);
+
+  // CLIMBER
+  // Window results, handshake results and lock losses are free inputs.
+  blt_hill_climber #(
+      .CM2_SEARCH(CM2_SEARCH)
+  ) u_climber (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (start),
+      .abort         (abort),
+      .cfg_win_budget(cfg_win_budget),
+      .cfg_hs_budget (cfg_hs_budget),
+      .lock_loss     (lock_loss),
+      .cmd_valid     (),
+      .cmd_type      (),
+      .cmd_tap       (),
+      .cmd_preset    (),
+      .cmd_ready     (cmd_ready),
+      .res_valid     (res_valid),
+      .res_code      (res_code),
+      .win_start     (),
+      .win_done      (win_done),
+      .min_height    (min_height),
+      .closed_fig    (closed_fig),
+      .done          (),
+      .busy          (),
+      .best_preset   (),
+      .reason        (),
+      .final_min     (),
+      .lock_mask     (),
+      .offsets       (),
+      .windows       (),
+      .handshakes    ()
+  );
+
+  // RECORDED METRIC AND ITS UPDATES
+  wire [ 7:0] recorded_min = u_climber.recorded_min_q;
+  wire [23:0] recorded_fig = u_climber.recorded_fig_q;
+  wire        move_accept = u_climber.move_accept;
+  wire        first_preset = u_climber.preset_take && !u_climber.measured_any_q;
+  wire        preset_better = u_climber.preset_take && u_climber.measured_any_q;
+
+  reg  [ 7:0] min_q;
+  reg  [23:0] fig_q;
+  reg         accept_q;
+  reg         preset_better_q;
+  reg         reload_q;  // run start or first preset: the metric may take any value
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_q           <= 8'd0;
+      fig_q           <= 24'd0;
+      accept_q        <= 1'b0;
+      preset_better_q <= 1'b0;
+      reload_q        <= 1'b1;
+    end else begin
+      min_q           <= recorded_min;
+      fig_q           <= recorded_fig;
+      accept_q        <= move_accept;
+      preset_better_q <= preset_better;
+      reload_q        <= (start && !abort) || first_preset;
+    end
+  end
+
+  wire better = (recorded_min > min_q) ||
+      ((recorded_min == 8'd0) && (min_q == 8'd0) && (recorded_fig < fig_q));
+  wire same = (recorded_min == min_q) && (recorded_fig == fig_q);
+
+  // PROPERTIES
+  always @* begin
+    if (rst_n && !first) begin
+      // an accepted move raises the recorded metric
+      if (accept_q) assert (better);
+      if (preset_better_q) assert (better);
+
+      // nothing else changes it, apart from a run start and the first preset
+      if (!accept_q && !preset_better_q && !reload_q) assert (same);
+    end
+  end
+
+endmodule
