@@ -12,7 +12,7 @@ CC        ?= gcc
 
 include tools/tools.mk
 
-.PHONY: all check-tools lint lint-options test elab model synth clean test-model test-unit test-top test-regs test-recovery test-train test-pair
+.PHONY: all check-tools lint lint-options test elab formal model synth clean test-model test-unit test-top test-regs test-recovery test-train test-pair
 
 all: lint test elab
 
@@ -77,6 +77,25 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	@mkdir -p $(BUILD)/elab
 	$(call elab_lint,rtl/blt_$*.f,$(BUILD)/elab/$*.log)
+
+# FORMAL PROOFS
+# Every proof must end PASS. A proof in bmc mode counts only with a "# Bounded:"
+# line that gives the reason for its depth.
+FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@test -n "$(FORMAL_PROOFS)" || { echo "no proofs in dv/formal"; exit 1; }
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(JOBS) -I{} sh -c '\
+	  name=$$(basename {} .sby); \
+	  if grep -q "^mode bmc" {} && ! grep -q "^# Bounded:" {}; then \
+	    echo "FAIL   $$name: bounded run without a stated depth"; exit 1; fi; \
+	  start=$$(date +%s); \
+	  timeout 1200 sby -f {} --prefix $(BUILD)/formal/$$name > $(BUILD)/formal/$$name.log 2>&1; \
+	  rc=$$?; \
+	  result=$$(grep -h "DONE (" $(BUILD)/formal/$$name.log | sed "s/.*DONE (\([A-Z]*\).*/\1/" | sort -u | tr "\n" " "); \
+	  printf "%-6s %-14s %4ds  %s\n" "$${result:-ERROR}" $$name $$(( $$(date +%s) - start )) $(BUILD)/formal/$$name.log; \
+	  test $$rc -eq 0 && test "$$result" = "PASS "'
 
 # SYNTHESIS
 synth: synth-top
