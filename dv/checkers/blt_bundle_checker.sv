@@ -164,6 +164,80 @@ module blt_bundle_capture_checker (
 
 endmodule
 
+// Launch to driver, across the two domains.
+module blt_bundle_crossing_checker (
+    input logic        rx_clk,
+    input logic        tx_clk,
+    input logic        rx_rst_n,
+    input logic        tx_rst_n,
+    input logic        rx_rst_sync_n,
+    input logic        tx_rst_sync_n,
+    input logic        rx_tx_ready,
+    input logic        launch,
+    input logic [62:0] bundle,
+    input logic [27:0] drv_coef
+);
+
+  localparam int LOAD_BIT = 60;
+  localparam int DELIVERY_EDGES = 10;
+
+  // LAUNCHED LOADS
+  // The newest launched load and the one before it, each until the driver
+  // takes it. Launches write them on the receive clock and deliveries clear
+  // them on the transmit clock, which never meet in the same instant because
+  // a load takes several transmit cycles to cross.
+  logic        [27:0] newest = '0;
+  logic               newest_live = 1'b0;
+  logic        [27:0] older = '0;
+  logic               older_live = 1'b0;
+  logic               tracked = 1'b0;  // newest load launched with transmit ready seen
+  int unsigned        age = 0;  // transmit edges since then, while undisturbed
+  logic        [27:0] drv_coef_q;
+
+  wire                load_launched = launch && bundle[LOAD_BIT] && rx_rst_sync_n;
+  wire                driver_moved = drv_coef != drv_coef_q && tx_rst_n && tx_rst_sync_n;
+  wire                to_newest = driver_moved && newest_live && drv_coef == newest;
+  wire                to_older = driver_moved && older_live && drv_coef == older;
+
+  always @(posedge rx_clk) begin
+    if (load_launched) begin
+      newest      <= bundle[59:32];
+      newest_live <= 1'b1;
+      older       <= newest;
+      older_live  <= newest_live;
+      tracked     <= rx_tx_ready;
+      age         <= 0;
+    end else if (launch && rx_rst_sync_n) begin
+      tracked <= 1'b0;
+    end
+  end
+
+  always @(posedge tx_clk) begin
+    drv_coef_q <= drv_coef;
+    if (to_newest) begin
+      newest_live <= 1'b0;
+      older_live  <= 1'b0;
+    end else if (to_older) begin
+      older_live <= 1'b0;
+    end
+    if (!rx_rst_n || !tx_rst_n) begin
+      tracked <= 1'b0;
+    end else if (age < DELIVERY_EDGES) begin
+      age <= age + 1;
+    end
+  end
+
+  // The driver takes only a launched load, whole, once and in order.
+  a_driver_takes_launched_load :
+  assert property (@(posedge tx_clk) driver_moved |-> to_newest || to_older);
+
+  // An undisturbed load reaches the driver unless a later launch came first.
+  a_load_delivered :
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n || !tx_rst_sync_n)
+      tracked && age == DELIVERY_EDGES |-> drv_coef == newest);
+
+endmodule
+
 bind blt_bundle_launch blt_bundle_launch_checker u_blt_bundle_launch_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -188,4 +262,17 @@ bind blt_bundle_capture blt_bundle_capture_checker u_blt_bundle_capture_checker 
     .tx_ready       (tx_ready),
     .capture        (capture),
     .receive_running(receive_running)
+);
+
+bind blt_top blt_bundle_crossing_checker u_blt_bundle_crossing_checker (
+    .rx_clk       (rx_clk),
+    .tx_clk       (tx_clk),
+    .rx_rst_n     (rx_rst_n),
+    .tx_rst_n     (tx_rst_n),
+    .rx_rst_sync_n(rx_rst_sync_n),
+    .tx_rst_sync_n(tx_rst_sync_n),
+    .rx_tx_ready  (rx_tx_ready),
+    .launch       (blt_bdl_launch),
+    .bundle       (blt_bdl_bundle),
+    .drv_coef     (blt_cap_drv_coef)
 );
