@@ -11,8 +11,8 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -I include blt_hill_climber.v blt_hill_climber_formal.sv --top blt_hill_climber_formal
-no_cm2: chparam -set CM2_SEARCH 0 blt_hill_climber
+cm2: read_slang -I include blt_hill_climber.v blt_hill_climber_formal.sv --top blt_hill_climber_formal
+no_cm2: read_slang -I include blt_hill_climber.v blt_hill_climber_formal.sv --top blt_hill_climber_formal -G CM2_SEARCH=0
 prep -top blt_hill_climber_formal
 techmap t:$shiftx t:$shift
 setundef -anyseq
