@@ -6,7 +6,11 @@ module blt_responder_formal (
     input wire [ 27:0] cfg_tap_min,
     input wire [ 27:0] cfg_tap_max,
     input wire [  8:0] cfg_sum_max,
-    input wire [111:0] cfg_presets
+    input wire [111:0] cfg_presets,
+    input wire         count_enable,
+    input wire         slot_tick,
+    input wire [ 15:0] cfg_fallback_slots,
+    input wire [ 27:0] cfg_recovery
 );
 
   localparam integer TAPS = 4;
@@ -28,6 +32,7 @@ module blt_responder_formal (
   wire [27:0] coef;
   wire        coef_valid;
   wire [ 7:0] tap_status;
+  wire        fallback;
 
   blt_responder u_responder (
       .clk         (clk),
@@ -37,31 +42,37 @@ module blt_responder_formal (
       .cfg_tap_min (cfg_tap_min),
       .cfg_tap_max (cfg_tap_max),
       .cfg_sum_max (cfg_sum_max),
-      .cfg_presets (cfg_presets),
-      .coef        (coef),
-      .coef_valid  (coef_valid),
-      .tap_status  (tap_status)
+      .cfg_presets       (cfg_presets),
+      .count_enable      (count_enable),
+      .slot_tick         (slot_tick),
+      .cfg_fallback_slots(cfg_fallback_slots),
+      .cfg_recovery      (cfg_recovery),
+      .coef              (coef),
+      .coef_valid        (coef_valid),
+      .tap_status        (tap_status),
+      .fallback          (fallback)
   );
 
   // CONFIGURATION
-  // Limits and presets are held for the whole proof, with every preset inside
-  // the tap limits and SUM_MAX.
-  reg [ 27:0] tap_min_q;
+  // Limits, presets and the recovery preset are held for the whole proof,
+  // each preset inside the tap limits and SUM_MAX.
+  wire [139:0] loaded = {cfg_recovery, cfg_presets};
+  reg  [ 27:0] tap_min_q;
   reg [ 27:0] tap_max_q;
   reg [  8:0] sum_max_q;
-  reg [111:0] presets_q;
+  reg [139:0] loaded_q;
 
   always @(posedge clk) begin
     tap_min_q <= cfg_tap_min;
     tap_max_q <= cfg_tap_max;
     sum_max_q <= cfg_sum_max;
-    presets_q <= cfg_presets;
+    loaded_q  <= loaded;
   end
 
   always @* begin
     if (!first) begin
       assume (cfg_tap_min == tap_min_q && cfg_tap_max == tap_max_q);
-      assume (cfg_sum_max == sum_max_q && cfg_presets == presets_q);
+      assume (cfg_sum_max == sum_max_q && loaded == loaded_q);
     end
   end
 
@@ -81,15 +92,15 @@ module blt_responder_formal (
 
       always @* assume (limit_min <= limit_max);
 
-      for (preset = 0; preset < 4; preset = preset + 1) begin : g_preset
-        wire signed [6:0] value = cfg_presets[28*preset+7*tap+:7];
+      for (preset = 0; preset < 5; preset = preset + 1) begin : g_preset
+        wire signed [6:0] value = loaded[28*preset+7*tap+:7];
 
         always @* assume (value >= limit_min && value <= limit_max);
       end
     end
 
-    for (preset = 0; preset < 4; preset = preset + 1) begin : g_preset_sum
-      wire [27:0] values = cfg_presets[28*preset+:28];
+    for (preset = 0; preset < 5; preset = preset + 1) begin : g_preset_sum
+      wire [27:0] values = loaded[28*preset+:28];
 
       always @* begin
         assume (magnitude(values[6:0]) + magnitude(values[13:7]) + magnitude(values[20:14]) +
@@ -162,6 +173,22 @@ module blt_responder_formal (
   reg [27:0] coef_q;
   reg        valid_q;
   reg [ 7:0] status_q;
+  reg        fallback_q;
+  reg        held_q;  // tap steps refused from a fallback until a preset is served
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fallback_q <= 1'b0;
+      held_q     <= 1'b0;
+    end else begin
+      fallback_q <= fallback;
+      if (fallback_q) begin
+        held_q <= 1'b1;
+      end else if (due_s2 && preset_s2 && preset_edge_s2) begin
+        held_q <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,6 +286,9 @@ module blt_responder_formal (
         assert (u_responder.preset_fall_s1 == preset_fall_s1);
       end
       assert (u_responder.sum_q == running[0]);
+      assert (u_responder.held_q == (fallback_q || (held_q && !(due_s2 && preset_s2 && preset_edge_s2))));
+      assert (u_responder.fallback_s1 == fallback);
+      assert (!(u_responder.fallback_s1 && u_responder.valid_s1));
       for (flag = 0; flag < 8; flag = flag + 1) begin
         if (settled_q[1])
           assert (u_responder.headroom_q[flag] == ({2'b00, sum_before_q} + flag >= {2'b00, cfg_sum_max} + 3));
@@ -270,7 +300,10 @@ module blt_responder_formal (
 
   always @* begin
     if (checking) begin
-      if (!due_s2) begin
+      if (fallback_q) begin
+        // the recovery preset, valid, all statuses not updated
+        assert (!due_s2 && coef == cfg_recovery && coef_valid && tap_status == 8'h00);
+      end else if (!due_s2) begin
         assert (coef == coef_q && coef_valid == valid_q && tap_status == status_q);
       end else if (preset_s2 && preset_edge_s2) begin
         assert (coef == preset_values && coef_valid && tap_status == {4{UPDATED}});
@@ -300,7 +333,7 @@ module blt_responder_formal (
       wire sum_full = (running[tap] >= cfg_sum_max);
       wire refused = at_limit || (raise && sum_full);
       wire tap_frame = due_s2 && !preset_s2;
-      wire step_due = tap_frame && edge_s2[tap] && valid_q;
+      wire step_due = tap_frame && edge_s2[tap] && valid_q && !held_q;
       wire signed [6:0] stepped = increment ? previous + 7'sd1 : previous - 7'sd1;
 
       assign running[tap+1] = running[tap] + magnitude(
