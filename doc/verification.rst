@@ -17,37 +17,38 @@ gives UNKNOWN or ERROR and fails the target. All proofs below are unbounded.
 ==============  =========================================================  =============  ========
 proof           property                                                   engine         run time
 ==============  =========================================================  =============  ========
-request engine  at most one request level out, a level changes only        abc pdr        2 s
+request engine  at most one request level out, a level changes only        abc pdr        5 s
                 through hold, a request edge only after a good frame
                 reported not updated for the last request while hold
                 went out (the blind preset excepted), and one command
                 outstanding, ended by exactly one result
-responder       each request edge applied exactly once (one code in its    smtbmc         86 s
+responder       each request edge applied exactly once (one code in its    smtbmc         104 s
                 direction with updated, or refused and unchanged with      bitwuzla,
-                maximum or minimum), nothing changed without an edge or    k-induction,
-                a preset edge, coefficients inside the tap limits and      k = 3
-                SUM_MAX while valid, and maximum or minimum exactly where
-                the tap limit or the running sum refuses
-bundle launch   toggle and bundle change together at a launch, launches    abc pdr        2 s
+                maximum or minimum), nothing changed but by an edge, a     k-induction,
+                preset edge or a fallback, coefficients inside the tap     k = 3
+                limits and SUM_MAX while valid, and maximum or minimum
+                exactly where the tap limit or the running sum refuses
+bundle launch   toggle and bundle change together at a launch, launches    abc pdr        3 s
                 12 cycles apart, a reset clears the toggle and keeps the
                 bundle
-bundle capture  a capture samples a bundle unchanged over the last two     abc pdr        45 s
+bundle capture  a capture samples a bundle unchanged over the last two     abc pdr        70 s
                 transmit edges (both clocks and both resets free)
-bundle driver   the driver takes only a launched load, whole, at most      abc pdr        2 s and
-                once and in order, and an undisturbed load reaches the                    3 s
+bundle driver   the driver takes only a launched load, whole, at most      abc pdr        6 s and
+                once and in order, and an undisturbed load reaches the                    6 s
                 driver within 10 transmit cycles unless a later launch
                 comes first
-hill climber    an accepted move, and every preset after the first,        smtbmc yices,  1 s each
+hill climber    an accepted move, and every preset after the first,        smtbmc yices,  3 s each
                 raises the recorded metric, which changes at no other      k-induction,
                 time than a run start (both builds of CM2_SEARCH)          k = 3
-deframer        lock exactly on LOCK_GOOD consecutive good frames in       abc pdr        37 s
+deframer        lock exactly on LOCK_GOOD consecutive good frames in       abc pdr        63 s
                 candidate, loss exactly on LOSS_BAD consecutive bad
                 frames in lock, fields only from a good frame in lock,
                 frame ends at least 12 cycles apart
 ==============  =========================================================  =============  ========
 
 The run times are those of each proof in one ``make formal`` on 8 cores,
-which took 87 s in all with the proofs running in parallel.
+which took 105 s in all with the proofs running in parallel and two
+simulations sharing the machine.
 
 Assumptions
 ~~~~~~~~~~~
@@ -59,10 +60,14 @@ Assumptions
   deframer proof shows for its frame ends. A CRC error or a lock loss between
   two frames is a pulse that does not come, so the harness keeps its own last
   good request and computes the edges from it. The limits, SUM_MAX and the
-  presets are held constant, with every preset inside the tap limits and
-  SUM_MAX, as the specification requires of software. Limits written while
-  in use are left to the simulation checker. The induction is helped by
-  assertions that tie the responder's internal registers to the harness.
+  presets are held constant, with every preset and RECOVERY_PRESET inside the
+  tap limits and SUM_MAX, as the specification requires of software. Limits
+  written while in use are left to the simulation checker. The fallback's
+  slot tick, training state and FALLBACK_SLOTS are free, and after each
+  fallback pulse the harness expects RECOVERY_PRESET, valid, with all
+  statuses not updated, and tap edges refused until a preset edge is served.
+  The induction is helped by assertions that tie the responder's internal
+  registers to the harness.
 - Bundle crossing: the proof has three parts. The first takes the bundle
   launch alone and shows what the other two assume of it: the toggle and the
   bundle change together at a launch, launches are at least 12 cycles apart,
@@ -99,5 +104,5 @@ metric, the accept strobe and the preset take inside the climber, the
 crossing harness reads the capture strobe inside the bundle capture, and the
 deframer harness reads the frame verdict and the candidate entry, as their
 simulation checkers do. The responder harness ties the last-request
-register, the first pipeline stage, the magnitude sum and the headroom flags
-to its own state. A renamed register must be renamed there too.
+register, the first pipeline stage, the magnitude sum, the headroom flags
+and the fallback hold to its own state. A renamed register must be renamed there too.

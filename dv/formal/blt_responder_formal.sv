@@ -35,13 +35,13 @@ module blt_responder_formal (
   wire        fallback;
 
   blt_responder u_responder (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .frame_good  (frame_good),
-      .rx_req_field(rx_req_field),
-      .cfg_tap_min (cfg_tap_min),
-      .cfg_tap_max (cfg_tap_max),
-      .cfg_sum_max (cfg_sum_max),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .frame_good        (frame_good),
+      .rx_req_field      (rx_req_field),
+      .cfg_tap_min       (cfg_tap_min),
+      .cfg_tap_max       (cfg_tap_max),
+      .cfg_sum_max       (cfg_sum_max),
       .cfg_presets       (cfg_presets),
       .count_enable      (count_enable),
       .slot_tick         (slot_tick),
@@ -58,9 +58,9 @@ module blt_responder_formal (
   // each preset inside the tap limits and SUM_MAX.
   wire [139:0] loaded = {cfg_recovery, cfg_presets};
   reg  [ 27:0] tap_min_q;
-  reg [ 27:0] tap_max_q;
-  reg [  8:0] sum_max_q;
-  reg [139:0] loaded_q;
+  reg  [ 27:0] tap_max_q;
+  reg  [  8:0] sum_max_q;
+  reg  [139:0] loaded_q;
 
   always @(posedge clk) begin
     tap_min_q <= cfg_tap_min;
