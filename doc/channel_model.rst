@@ -307,15 +307,32 @@ Statistical mode
 ----------------
 
 For the grid and for tuning, the model computes a window from the sample
-distribution instead of a record. Data and aggressor symbols are taken as
-independent and uniform over the four levels, and the distribution of ISI,
-crosstalk and noise comes from the product of their characteristic functions
-on a grid of 1/4 code. The class counts and hits of a dwell are its expected
-values, and the binary search is the specified one. On the channels above the
-statistical and bit-exact heights agree within 2 codes on uniform data.
-On training frames the PAM2 marker and trailer add a fixed pattern that the
-statistical mode does not model, and at preset 0 the bit-exact top eye is 3
-to 5 codes lower on five of the twelve channels (see the known issues).
+distribution instead of a record. The distribution of ISI, crosstalk and
+noise comes from the product of their characteristic functions on a grid of
+1/4 code. The class counts and hits of a dwell are their expected values, and
+the binary search is the specified one.
+
+The data follow the training frame. PRBS31 and aggressor symbols are taken as
+independent and uniform over the four levels. The PAM2 marker and trailer
+are a fixed pattern, that of a frame at rest with request hold and every
+status not updated, so both fields are 0 and the CRC is fixed. Windows are
+measured between handshakes, when the partner sends such frames. Each of the
+1,344 frame positions whose own symbol or any symbol within reach of the
+combined response is PAM2 is a context of its own. The fixed symbols in reach
+shift its distribution and the PRBS31 symbols spread it. The remaining
+positions share one context. The sample distribution of each decided level is
+the mixture of the contexts in their true proportions, so the top and bottom
+levels carry the PAM2 symbols and their own ISI.
+
+- Against the bit-exact replay of training frames (noise seed 5) at the four
+  presets, every eye height on the first set is within 2 codes. With every
+  data symbol taken as uniform PAM4 the top eye at preset 0 was up to 4 codes
+  high (ch08 and ch09).
+- A mode that takes every data symbol as uniform PAM4 is kept for the choice
+  of the CTLE peaking, the rule by which both channel sets were built, and
+  its model test on uniform data.
+- A status of minimum or maximum, held while a tap sits at a limit, changes
+  the trailer. The model does not follow it.
 
 Case files
 ----------

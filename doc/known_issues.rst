@@ -20,20 +20,6 @@ Open design issues
   clock about 100 ps later through the clock tree. A port budget that names
   the clock latency of the receiving side would save most of them.
 
-Model limits
-------------
-
-- The statistical mode takes the data as uniform PAM4, but training frames
-  carry a fixed PAM2 marker and trailer. With the Gaussian noise the bit-exact
-  top eye at preset 0 is 3 to 5 codes below the statistical one on training
-  frames: ch05 19 against 22, ch07 15 against 18 (seed 5), ch08 8 against
-  12, ch09 3 against 8 and ch10 5 against 8. The model test
-  ``test_statistics_agree_with_replay`` at preset 0 is marked ``xfail`` for
-  this. On uniform data the two modes agree within 2 codes. The grid optimum
-  and the pass mark of the convergence runs both use the statistical mode,
-  and the measured eye heights are checked against the bit-exact replay, so
-  neither target is affected.
-
 Checks not yet run
 ------------------
 

@@ -251,7 +251,9 @@ def build_b(index, peaking_db=None):
 
 
 def choose_peaking(build):
-    """Lowest CTLE peaking whose best statistical eye over a coarse grid of partner settings is the highest."""
+    """Lowest CTLE peaking whose best statistical eye over a coarse grid of partner settings is the highest.
+
+    The eye is taken on uniform PAM4 data, the rule by which the first set's peaking was fixed."""
     from . import climb, eye, grid
 
     settings = [s for c0 in sorted({p[2] for p in climb.PRESETS}) for s in grid.legal_settings(c0)
@@ -259,7 +261,7 @@ def choose_peaking(build):
     best = None
     for peaking in SET_B_PEAKING_DB:
         build.peaking_db = peaking
-        minimum, _ = grid.evaluate(eye.Statistics(make(build)), settings, 10)
+        minimum, _ = grid.evaluate(eye.Statistics(make(build), frame=False), settings, 10)
         if best is None or minimum.max() > best[0]:
             best = (int(minimum.max()), peaking)
     return best[1]

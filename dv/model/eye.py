@@ -127,17 +127,32 @@ def window_rows(n, settle=16, scale=0, closed=True):
 
 # STATISTICAL MODE
 
+MARKER_SYMS = 32
+TRAILER_SYMS = 48
+
+
+def frame_amplitudes(request=0, status=0):
+    """Amplitude of every symbol position of a training frame, 0 where it is PRBS31."""
+    levels = frontend.training_levels(frontend.FRAME_WORDS, request, status).reshape(-1)
+    position = np.arange(frontend.FRAME_SYMS)
+    pam2 = (position < MARKER_SYMS) | (position >= frontend.FRAME_SYMS - TRAILER_SYMS)
+    return np.where(pam2, 2 * levels - 3, 0)
+
+
 class Statistics:
     """Sample distribution of a channel from its characteristic function, on a grid of bins.
 
-    Data and aggressor symbols are taken as independent and uniform over the four levels."""
+    PRBS31 and aggressor symbols are taken as independent and uniform over the four levels. With frame set,
+    the data symbols follow the training frame, whose PAM2 marker and trailer are a fixed pattern for the
+    given request and status fields. Without it every data symbol is uniform PAM4."""
 
-    def __init__(self, channel, bin_width=256, bins=1024):
+    def __init__(self, channel, bin_width=256, bins=1024, frame=True, request=0, status=0):
         self.channel = channel
         self.bin_width = bin_width
         self.bins = bins
+        self.amplitude = frame_amplitudes(request, status) if frame else None
         self.omega = 2 * np.pi * np.arange(bins // 2 + 1) / (bins * bin_width)
-        cf = np.ones(len(self.omega), dtype=complex)
+        cf = np.ones(len(self.omega))
         for q in channel.xtalk:
             cf *= _level_cf(q * self.omega)
         cf *= self._noise_cf()
@@ -146,7 +161,7 @@ class Statistics:
     def _noise_cf(self):
         mul = self.channel.noise_mul
         if mul == 0:
-            return np.ones(len(self.omega), dtype=complex)
+            return np.ones(len(self.omega))
 
         # every table segment spreads its probability evenly between its two knots
         scale = mul / (1 << frontend.NOISE_SCALE_BITS)
@@ -159,47 +174,102 @@ class Statistics:
         spread = np.sinc(np.outer(self.omega, half) / np.pi)
         cf = (np.cos(phase) * spread) @ weight
         cf += 2.0 ** -frontend.NOISE_OCTAVES * np.cos(self.omega * knots[-1, 0])
-        return cf.astype(complex)
+        return cf
+
+    def contexts(self, taps, main):
+        """Weight, level probabilities and neighbour amplitudes (0 for PRBS31) of the symbol contexts.
+
+        Every position whose own symbol and neighbours within reach are PRBS31 shares the first context."""
+        uniform = np.full(4, 0.25)
+        if self.amplitude is None:
+            return [(1.0, uniform, np.zeros(taps, dtype=np.int64))]
+        size = len(self.amplitude)
+        shared = 0
+        found = []
+        for p in range(size):
+            neighbours = self.amplitude[(p + main - np.arange(taps)) % size]
+            if self.amplitude[p] == 0 and not np.any(neighbours):
+                shared += 1
+                continue
+            levels = uniform
+            if self.amplitude[p]:
+                levels = np.zeros(4)
+                levels[(self.amplitude[p] + 3) // 2] = 1
+            found.append((1 / size, levels, neighbours))
+        return [(shared / size, uniform, np.zeros(taps, dtype=np.int64))] + found
 
     def residual_cdf(self, coefs):
-        """Main cursors and CDF tables (settings, bins + 1) of ISI, crosstalk and noise."""
+        """Main cursors, level probabilities (4) and CDF tables per level (4, settings, bins + 1) of ISI,
+        crosstalk and noise."""
         coefs = np.atleast_2d(np.asarray(coefs, dtype=np.int64))
         pulse = np.array(self.channel.pulse, dtype=np.int64)
         g = np.stack([np.convolve(pulse, c) for c in coefs])
         main = self.channel.pulse_pre + 2
         g0 = g[:, main].copy()
         g[:, main] = 0
-        cf = np.tile(self.fixed_cf, (len(coefs), 1))
-        for k in range(g.shape[1]):
-            if np.any(g[:, k]):
-                cf *= _level_cf(np.outer(g[:, k], self.omega))
-        pmf = np.fft.fftshift(np.fft.irfft(cf, n=self.bins, axis=1), axes=1)
-        pmf = np.clip(pmf, 0, None)
-        pmf /= pmf.sum(axis=1, keepdims=True)
-        cdf = np.concatenate([np.zeros((len(coefs), 1)), np.cumsum(pmf, axis=1)], axis=1)
-        return g0, cdf
+        taps = g.shape[1]
+        shape = (len(coefs), len(self.omega))
 
-    def mixture_cdf(self, cdf, g0, z):
+        # running products of the PRBS31 factors over the taps, from either end
+        factor = [_level_cf(np.outer(g[:, k], self.omega)) for k in range(taps)]
+        head = [np.ones(shape)]
+        for f in factor:
+            head.append(head[-1] * f)
+        tail = [np.ones(shape)]
+        for f in reversed(factor):
+            tail.append(tail[-1] * f)
+        tail.reverse()
+
+        # mixture over the frame contexts, per decided level
+        mixed = np.zeros((4,) + shape, dtype=complex)
+        share = np.zeros(4)
+        for weight, levels, neighbours in self.contexts(taps, main):
+            random = neighbours == 0
+            if random.all():
+                cf = head[taps].astype(complex)
+            elif random[0] and random[-1]:
+                raise ValueError("pattern shorter than the pulse response")
+            else:
+                cf = head[np.argmin(random)] * tail[taps - np.argmin(random[::-1])]
+
+                # irfft takes the transform of a pmf, so a fixed offset d enters as exp(-i w d)
+                cf = cf * np.exp(-1j * np.outer(g @ neighbours, self.omega))
+            for x in np.flatnonzero(levels):
+                mixed[x] += weight * levels[x] * cf
+                share[x] += weight * levels[x]
+
+        cdf = np.zeros((4, len(coefs), self.bins + 1))
+        for x in np.flatnonzero(share):
+            pmf = np.fft.fftshift(np.fft.irfft(mixed[x] * self.fixed_cf / share[x], n=self.bins, axis=1), axes=1)
+            pmf = np.clip(pmf, 0, None)
+            pmf /= pmf.sum(axis=1, keepdims=True)
+            cdf[x, :, 1:] = np.cumsum(pmf, axis=1)
+        return g0, share, cdf
+
+    def mixture_cdf(self, share, cdf, g0, z):
         """CDF of the sample over the four levels at points z (settings, points)."""
         total = np.zeros(z.shape)
-        for x in (-3, -1, 1, 3):
+        for index, x in enumerate((-3, -1, 1, 3)):
+            if share[index] == 0:
+                continue
+
             # bin j is centred on (j - bins/2) * bin_width and spread over its width
             position = (z - (g0 * x)[:, None]) / self.bin_width + self.bins / 2 + 0.5
             position = np.clip(position, 0, self.bins)
             low = np.minimum(np.floor(position).astype(np.int64), self.bins - 1)
             frac = position - low
-            total += (np.take_along_axis(cdf, low, axis=1) * (1 - frac)
-                      + np.take_along_axis(cdf, low + 1, axis=1) * frac)
-        return total / 4
+            total += share[index] * (np.take_along_axis(cdf[index], low, axis=1) * (1 - frac)
+                                     + np.take_along_axis(cdf[index], low + 1, axis=1) * frac)
+        return total
 
     def windows(self, coefs, n, scale=0, lanes=LANES):
         """Statistical windows of many settings: upper, lower, heights, minimum, worst and closed figure."""
-        g0, cdf = self.residual_cdf(coefs)
+        g0, share, cdf = self.residual_cdf(coefs)
         count = len(g0)
         g0f = g0.astype(float)
         codes = np.arange(CODE_MIN, CODE_MAX + 1)
-        f_code = self.mixture_cdf(cdf, g0f, np.tile(codes * float(DAC_STEP), (count, 1)))
-        f_data = self.mixture_cdf(cdf, g0f, np.stack([-2 * g0f, 0 * g0f, 2 * g0f], axis=1))
+        f_code = self.mixture_cdf(share, cdf, g0f, np.tile(codes * float(DAC_STEP), (count, 1)))
+        f_data = self.mixture_cdf(share, cdf, g0f, np.stack([-2 * g0f, 0 * g0f, 2 * g0f], axis=1))
         bounds = np.concatenate([np.zeros((count, 1)), f_data, np.ones((count, 1))], axis=1)
         rows = np.arange(count)
 

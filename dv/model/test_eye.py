@@ -97,10 +97,7 @@ def test_lane_mask_counts_only_its_groups():
     assert max(counts) < 8 * eye.dwell_cycles(10, 0) * 0.4
 
 
-FRAME_PATTERN = pytest.mark.xfail(strict=True, reason="PAM2 marker and trailer lower the top eye at preset 0")
-
-
-@pytest.mark.parametrize("coef", [pytest.param((0, 0, 40, 0), marks=FRAME_PATTERN), (0, -4, 40, 0), (2, -12, 30, -4)])
+@pytest.mark.parametrize("coef", [(0, 0, 40, 0), (0, -4, 40, 0), (2, -12, 30, -4)])
 def test_statistics_agree_with_replay(coef):
     chan = channel.generate(6)
     stats = eye.Statistics(chan)
@@ -114,7 +111,7 @@ def test_statistics_agree_with_replay(coef):
 @pytest.mark.parametrize("index", [0, 6, 11])
 def test_statistics_agree_with_replay_on_uniform_data(index):
     chan = channel.generate(index)
-    stats = eye.Statistics(chan)
+    stats = eye.Statistics(chan, frame=False)
     rows = eye.window_rows(10) + 400
     levels = np.random.default_rng(index).integers(0, 4, (rows, LANES))
     for coef in ((0, 0, 40, 0), (0, -6, 40, 0), (2, -12, 30, -4)):
