@@ -17,7 +17,7 @@ include tools/tools.mk
 all: lint test elab
 
 check-tools:
-	@for tool in $(TOOL_COMMANDS) $(VERILATOR) $(SLANG) sby $(PYTHON); do \
+	@for tool in $(TOOL_COMMANDS) $(VERILATOR) verilator_coverage $(SLANG) sby yosys yosys-abc yices-smt2 bitwuzla $(PYTHON); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
@@ -84,16 +84,23 @@ coverage:
 	  || { echo "missing tool: verilator or verilator_coverage"; exit 1; }
 	rm -rf $(COVERAGE)/runs $(COVERAGE)/bin $(COVERAGE)/builds
 	mkdir -p $(COVERAGE)/train
-	awk '!/^[[:space:]]*(#|$$)/ { params = ""; \
-	  for (i = 5; i <= NF; i++) if ($$i ~ /^-G/) params = params " " $$i; \
-	  if (!(($$2 $$3 params) in seen)) { seen[$$2 $$3 params] = 1; print "build" ++n, $$2, $$3, 1 params } }' \
-	  dv/coverage/coverage.list > $(COVERAGE)/builds.list
+	{ bash dv/coverage/expand.sh dv/unit/units.list - -; \
+	  bash dv/coverage/expand.sh dv/tests/tests.list rtl/blt_rtl.f,dv/tb/tb.f tb; \
+	  bash dv/coverage/expand.sh dv/tests/regs.list rtl/blt_rtl.f,dv/tb/tb_link.f tb_link; \
+	  bash dv/coverage/expand.sh dv/tests/recovery.list rtl/blt_rtl.f,dv/tb/tb_link.f tb_link; \
+	  bash dv/coverage/expand.sh dv/tests/pair.list rtl/blt_rtl.f,dv/tb/tb_pair.f tb_pair; \
+	  bash dv/coverage/expand.sh dv/coverage/coverage.list - -; } > $(COVERAGE)/coverage.list
+	awk '!/^[[:space:]]*(#|$$)/ { params = ""; known = ($$1 == "xfail"); \
+	  for (i = 5 + known; i <= NF; i++) if ($$i ~ /^-G/) params = params " " $$i; \
+	  files = $$(2 + known); top = $$(3 + known); \
+	  if (!((files top params) in seen)) { seen[files top params] = 1; print "build" ++n, files, top, 1 params } }' \
+	  $(COVERAGE)/coverage.list > $(COVERAGE)/builds.list
 	JOBS=$(JOBS) SIM_RUN="$(COVERAGE_RUN)" VLT_BUILD_ONLY=1 \
 	  VERILATOR=$(VERILATOR) VLT_BIN=$(abspath $(COVERAGE)/bin) \
 	  bash dv/run_tests.sh $(COVERAGE)/builds.list $(COVERAGE)/builds
 	JOBS=$(JOBS) SIM_RUN="$(COVERAGE_RUN)" SIM_RANDOM_INIT="+verilator+rand+reset+2" \
 	  VERILATOR=$(VERILATOR) VLT_BIN=$(abspath $(COVERAGE)/bin) \
-	  bash dv/run_tests.sh dv/coverage/coverage.list $(COVERAGE)/runs
+	  bash dv/run_tests.sh $(COVERAGE)/coverage.list $(COVERAGE)/runs
 	$(PYTHON) dv/coverage/report.py $(COVERAGE)/runs $(COVERAGE) dv/coverage/exclusions.txt \
 	  rtl/blt_rtl.f $(COVERAGE_LIMIT)
 

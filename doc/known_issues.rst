@@ -33,8 +33,3 @@ Checks not yet run
 - The netlists run one top-level test (``hs_case`` with the presets) and the
   reset test from an unknown state, without timing. No gate-level simulation
   with delays has been run.
-- Line and branch coverage and the formal proofs are not part of CI yet.
-- After the refill draw of the mutant table only the framer and register rows
-  were run again. The other 21 rows show the last run of the whole table,
-  which came before the stalled-frame counter and the unread eye owner states
-  were removed.

@@ -163,9 +163,9 @@ no line in them.
 Results
 -------
 
-The rows of the framer and register units, M31 to M33 among them, were run
-with ``make mutants UNITS="framer registers"`` after the refill draw. The
-other rows show the last run of the whole table, from before the refill.
+The whole table was run with ``make mutants`` on the RTL with the responder's
+fallback, the climber's marked settings and the register split. Every row
+still found its line, and the runner followed the lines that moved.
 
 ====  ==========  =========================  =======  =======================  ==========
 id    unit        line (as drawn)            class    test                     result

@@ -25,7 +25,8 @@ module blt_cover #(
   input wire        eye_win_done,
   input wire [7:0]  eye_min_height,
   input wire [23:0] eye_closed_fig,
-  input wire [1:0]  cap_mode
+  input wire [1:0]  cap_mode,
+  input wire        rsp_fallback
 );
 
   `include "blt_fields.vh"
@@ -156,6 +157,10 @@ module blt_cover #(
   c_tx_reset_alone : cover property (@(posedge rx_clk)
       !tx_rst_n && rx_rst_n && tx_traffic_q && dfr_locked);
 
+  // RESPONDER FALLBACK
+
+  c_fallback : cover property (@(posedge rx_clk) rx_rst_n && rsp_fallback);
+
 endmodule
 
 bind blt_top blt_cover #(
@@ -185,5 +190,6 @@ bind blt_top blt_cover #(
     .eye_win_done     (blt_eye_win_done),
     .eye_min_height   (blt_eye_min_height),
     .eye_closed_fig   (blt_eye_closed_fig),
-    .cap_mode         (blt_cap_mode)
+    .cap_mode         (blt_cap_mode),
+    .rsp_fallback     (blt_rsp_fallback)
 );

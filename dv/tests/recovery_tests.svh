@@ -1079,6 +1079,17 @@ task automatic software_request(input logic [31:0] command, input longint timeou
   end
 endtask
 
+// Once the partner serves the next request, every frame of ours is lost.
+bit          drop_after_serve = 0;
+int unsigned drop_after_serve_from = 0;
+
+initial forever begin
+  wait (drop_after_serve && u_partner.resp_applied != drop_after_serve_from);
+  u_partner.rx_drop_next = 32'h7FFF_FFFF;
+  drop_after_serve = 0;
+  $display("cycle %0d: partner served the request, our frames lost from here", cycle);
+end
+
 // The partner serves our increment and then loses every frame of ours, so
 // our hold never sees not updated. With the partner's FALLBACK_SLOTS above
 // our wait bound (REQ_TIMEOUT x (REQ_RETRIES + 1) slots) the request must
@@ -1092,7 +1103,6 @@ task automatic test_fallback_in_hold();
   logic [31:0] timeouts;
   int          early;
   int          preset;
-  int unsigned applied;
   realtime     result_time;
 
   early = 0;
@@ -1110,14 +1120,8 @@ task automatic test_fallback_in_hold();
   check(data[2:0] == RES_UPDATED, $sformatf("preset request ended with %0d", data[2:0]));
   read_reg(REG_CNT_TIMEOUT, timeouts);
 
-  applied = u_partner.resp_applied;
-  fork
-    begin
-      wait (u_partner.resp_applied != applied);
-      u_partner.rx_drop_next = 32'h7FFF_FFFF;
-      $display("cycle %0d: partner served the request, our frames lost from here", cycle);
-    end
-  join_none
+  drop_after_serve_from = u_partner.resp_applied;
+  drop_after_serve = 1;
   if (preset) software_request(32'h0000_002C, 12 * 400, data);   // preset 2
   else software_request(32'h0000_0007, 12 * 400, data);          // increment c(+1)
   result_time = $realtime;
