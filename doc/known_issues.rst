@@ -16,8 +16,8 @@ Open design issues
   by its own transmit reset, still marks the setting of the move, although
   it held lock. That setting is then left out for the rest of the training
   (design review R4-7).
-- Hold repair in layout adds 4,092 buffers (14% of the cell area), about
-  70% of them behind the input ports. The minimum input delay of 0 is taken
+- Hold repair in layout adds 4,390 buffers, most of them behind the input
+  ports. The minimum input delay of 0 is taken
   from the ideal clock edge, while the registers behind the ports see the
   clock about 100 ps later through the clock tree. A port budget that names
   the clock latency of the receiving side would save most of them.
