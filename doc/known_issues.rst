@@ -22,6 +22,13 @@ Open design issues
   clock about 100 ps later through the clock tree. A port budget that names
   the clock latency of the receiving side would save most of them.
 
+Missed targets
+--------------
+
+- CI aims at half an hour and took 35 minutes in its last run of
+  ``.ci/run``. The edge search at n = 20 (10.5 minutes in one simulation)
+  and ``make coverage`` (12.5 minutes) are the longest parts.
+
 Checks not yet run
 ------------------
 

@@ -38,9 +38,9 @@ localparam and so run during elaboration.
 Runs
 ----
 
-The coverage list (``dv/coverage/coverage.list``) holds the unit list, the
-top-level list, the register list and the recovery list whole, and a sample of
-the training list:
+``make coverage`` runs the unit list, the top-level list, the register list,
+the recovery list and the two-part list whole, as they stand, and the runs of
+``dv/coverage/coverage.list``, which holds a sample of the training list:
 
 ==========================  ======================================================
 source                      runs
@@ -48,7 +48,8 @@ source                      runs
 unit list                   all 6 (deframer, eye monitor and hill climber benches)
 top-level list              all 42, two of them on the partner loopback bench
 register list               all 12
-recovery list               all 10
+recovery list               all 23
+two-part list               all 5
 training list               ``eye_match`` 1 and 10, ``converge`` 101 and 113,
                             ``partner_max``, ``closed_start``, ``mission_power``
                             301 to 303
@@ -65,17 +66,17 @@ so they never mix with those of ``make test-train``.
 Results
 -------
 
-Measured by ``make coverage``:
+Measured by ``make coverage`` in the CI run of ``.ci/run``:
 
 =========  ====  ==========================  ========================
 build      runs  lines                       branches
 =========  ====  ==========================  ========================
-default    65    1,498 of 1,504 (99.6%)      422 of 426 (99.1%)
-no_bg      14    1,400 of 1,473 (95.0%)      390 of 412 (94.7%)
-no_cm2     12    1,416 of 1,504 (94.1%)      402 of 426 (94.4%)
+default    83    1,567 of 1,573 (99.6%)      454 of 458 (99.1%)
+no_bg      14    1,468 of 1,542 (95.2%)      421 of 444 (94.8%)
+no_cm2     12    1,484 of 1,573 (94.3%)      433 of 458 (94.5%)
 =========  ====  ==========================  ========================
 
-All 140 cover points were hit. ``build/coverage/report.txt`` lists every
+All 143 cover points were hit. ``build/coverage/report.txt`` lists every
 missed point with its source line and the hits of every cover point. The
 default build misses two ``default`` items of state cases, the restart count
 held at 255 and three single branches (in the bundle launch, the software
@@ -86,13 +87,9 @@ default build's recovery runs reach.
 Run time
 --------
 
-We measured ``make coverage JOBS=2`` on the shared 8-core machine at a load
-average of 15 to 20. It took 26 minutes: 16 minutes for the 12 builds
-(30 minutes of build time, the longest 5.7 minutes) and 10 minutes for the 81
-runs (19 minutes of run time, the longest 2.7 minutes). At ``JOBS=8`` the
-builds run together and the runs eight at a time, which puts the target at
-about 6 minutes on an idle machine and at most about 9 minutes at the load we
-measured under.
+In the CI run of ``.ci/run`` on the 8-core machine, ``make coverage`` took
+12.5 minutes: 3 minutes for the 13 builds, made together, and 9.5 minutes
+for the 99 runs, eight at a time.
 
 Cover points
 ------------
@@ -215,7 +212,9 @@ deframer        lock exactly on LOCK_GOOD consecutive good frames in       abc p
 
 The run times are those of each proof in one ``make formal`` on 8 cores,
 which took 105 s in all with the proofs running in parallel and two
-simulations sharing the machine.
+simulations sharing the machine. In the CI run of ``.ci/run`` the five proof groups
+(request engine, responder, bundle, hill climber, deframer) took 3 s, 76 s,
+48 s, 3 s and 36 s, and ``make formal`` about 75 s in all.
 
 Assumptions
 ~~~~~~~~~~~
