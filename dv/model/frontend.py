@@ -244,27 +244,33 @@ def levels_to_words(levels):
 
 def read_record(path):
     """Record rows written by the front-end model: row, code, coefficients, decisions, error bits, samples."""
-    rows, dac, coefs, dec, err, y = [], [], [], [], [], []
     with open(path) as f:
-        for line in f:
-            fields = line.split()
-            if not fields:
-                continue
-            rows.append(int(fields[0]))
-            dac.append(int(fields[1]))
-            packed = int(fields[2], 16)
-            coefs.append([_signed7(packed >> (7 * t)) for t in range(4)])
-            d, e = int(fields[3], 16), int(fields[4], 16)
-            dec.append([(d >> (2 * lane)) & 3 for lane in range(LANES)])
-            err.append([(e >> lane) & 1 for lane in range(LANES)])
-            y.append([int(v) for v in fields[5:5 + LANES]])
+        lines = [fields for fields in (line.split() for line in f) if fields]
+    count = len(lines)
+    rows = np.array([int(fields[0]) for fields in lines], dtype=np.int64)
+    dac = np.array([int(fields[1]) for fields in lines], dtype=np.int64)
+    packed = np.array([int(fields[2], 16) for fields in lines], dtype=np.int64).reshape(count, 1)
+    coefs = (packed >> (7 * np.arange(4, dtype=np.int64))) & 0x7F
+    coefs = np.where(coefs >= 64, coefs - 128, coefs)
+
+    # Hex words are MSB first: bytes reversed, bits unpacked LSB first give lane order.
+    def lane_bits(column, width):
+        digits = width // 4
+        raw = b"".join(bytes.fromhex(fields[column].zfill(digits))[::-1] for fields in lines)
+        return np.unpackbits(np.frombuffer(raw, dtype=np.uint8).reshape(count, digits // 2), axis=1,
+                             bitorder="little").astype(np.int64)
+
+    dec_bits = lane_bits(3, 2 * LANES)
+    dec = dec_bits[:, 0::2] + 2 * dec_bits[:, 1::2]
+    err = lane_bits(4, LANES)
+    samples = np.array([fields[5:5 + LANES] for fields in lines], dtype=np.int64).reshape(count, LANES)
     return {
-        "row": np.array(rows, dtype=np.int64),
-        "dac": np.array(dac, dtype=np.int64),
-        "coef": np.array(coefs, dtype=np.int64),
-        "dec": np.array(dec, dtype=np.int64),
-        "err": np.array(err, dtype=np.int64),
-        "samples": np.array(y, dtype=np.int64),
+        "row": rows,
+        "dac": dac,
+        "coef": coefs,
+        "dec": dec,
+        "err": err,
+        "samples": samples,
     }
 
 
