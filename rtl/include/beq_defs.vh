@@ -1,0 +1,55 @@
+// Bataan-EQ datapath widths, formats and latencies
+
+// SAMPLES AND DECISIONS
+localparam integer BEQ_ADC_W      = 7;        // ADC sample, two's complement
+localparam integer BEQ_DEC_W      = 2;        // level index 0 to 3, amplitude 2i-3
+localparam integer BEQ_CODE_W     = 7;        // threshold code, two's complement
+localparam integer BEQ_MAX_LANES  = 112;
+
+// FFE
+localparam integer BEQ_FFE_PRE    = 2;        // pre-cursor taps, fixed
+localparam integer BEQ_MAX_POST   = 8;
+localparam integer BEQ_MAX_TAPS   = BEQ_FFE_PRE + 1 + BEQ_MAX_POST;
+localparam integer BEQ_COEF_W     = 8;        // tap, two's complement, 64 = 1.0
+localparam integer BEQ_COEF_FRAC  = 6;
+localparam integer BEQ_PROD_W     = BEQ_ADC_W + BEQ_COEF_W;
+localparam integer BEQ_SUM_W      = BEQ_PROD_W + 4;
+localparam integer BEQ_Y_SHIFT    = 5;        // sum LSBs dropped, y LSB is half an ADC LSB
+localparam integer BEQ_Y_W        = 9;        // equalized sample, saturated
+localparam [BEQ_COEF_W-1:0] BEQ_MAIN_RESET = 8'd64;
+
+// TARGET
+localparam integer BEQ_LEVEL_W    = 8;        // L, unsigned, in y LSBs
+localparam integer BEQ_H1_W       = 8;        // h1, two's complement, 128 = 1.0
+localparam integer BEQ_H1_FRAC    = 7;
+localparam integer BEQ_ISI_W      = 9;        // P = round(L*h1), two's complement
+localparam [BEQ_LEVEL_W-1:0] BEQ_LEVEL_RESET = 8'd32;
+localparam [BEQ_H1_W-1:0]    BEQ_H1_RESET    = 8'd0;
+
+// DFE
+localparam integer BEQ_Z_W        = 12;       // slicer input and error, two's complement
+localparam integer BEQ_THR_SHIFT  = 1;        // threshold code to slicer input scale
+
+// MLSD
+localparam integer BEQ_BLOCK      = 16;       // decided symbols per window
+localparam integer BEQ_WARMUP     = 8;
+localparam integer BEQ_DEPTH      = 8;
+localparam integer BEQ_WINDOW     = BEQ_WARMUP + BEQ_BLOCK + BEQ_DEPTH;
+localparam integer BEQ_STATES     = 4;
+localparam integer BEQ_DIFF_MAX   = 63;       // |y - target| saturates here
+localparam integer BEQ_BM_SHIFT   = 2;        // squared difference LSBs dropped
+localparam integer BEQ_BM_W       = 10;
+localparam integer BEQ_PM_W       = 15;       // 32 saturated branch metrics fit
+
+// LATENCIES, IN CYCLES FROM THE EDGE THAT SAMPLES THE ADC WORD
+localparam integer BEQ_LAT_FFE    = 5;        // y registered
+localparam integer BEQ_LAT_DFE    = 9;        // DFE port
+localparam integer BEQ_LAT_MLSD   = 41;       // MLSD decisions registered
+localparam integer BEQ_LAT_DATA_DFE  = BEQ_LAT_DFE + 1;
+localparam integer BEQ_LAT_DATA_MLSD = BEQ_LAT_MLSD + 1;
+localparam integer BEQ_LAT_GAP    = BEQ_LAT_DATA_MLSD - BEQ_LAT_DATA_DFE;
+localparam integer BEQ_SWITCH_FILL = 15;      // MLSD clock on before a switch to it
+
+// MODES
+localparam BEQ_MODE_DFE  = 1'b0;
+localparam BEQ_MODE_MLSD = 1'b1;
