@@ -1,0 +1,298 @@
+module beq_dfe_tb;
+
+  parameter int LANES = 112;
+  parameter int WORDS = 4000;
+
+  localparam int LATENCY = 4;  // y registered at edge c, DFE port at edge c + 4
+  localparam int RING = 16;
+  localparam int MIN_CHECKED = WORDS / 2;
+
+  // Y KINDS
+  localparam int KIND_UNIFORM = 0;  // every lane uniform over the 9-bit range
+  localparam int KIND_EDGE = 1;  // every lane within one of a slicer or error edge
+  localparam int KIND_MIXED = 2;  // lanes of both kinds
+
+  logic               clk = 1'b0;
+  logic               rst_n;
+  logic [9*LANES-1:0] y_data;
+  logic               y_valid;
+  logic [        7:0] y_level;
+  logic [        8:0] y_isi;
+  logic [        6:0] dac_code;
+  logic               thr_enable;
+  wire  [2*LANES-1:0] dfe_dec;
+  wire  [  LANES-1:0] dfe_err;
+  wire  [  LANES-1:0] dfe_esign;
+  wire                dfe_valid;
+
+  always #1 clk = ~clk;
+
+  beq_dfe #(
+      .LANES(LANES)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .y_data    (y_data),
+      .y_valid   (y_valid),
+      .y_level   (y_level),
+      .y_isi     (y_isi),
+      .dac_code  (dac_code),
+      .thr_enable(thr_enable),
+      .dfe_dec   (dfe_dec),
+      .dfe_err   (dfe_err),
+      .dfe_esign (dfe_esign),
+      .dfe_valid (dfe_valid)
+  );
+
+  int errors = 0;
+  int checked = 0;
+  int checked_err_on = 0;
+  int checked_after_gap = 0;
+  int level_hits[4];
+  longint cycle = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  // SERIAL REFERENCE
+  // The DFE recursion of the specification, one symbol after another. The
+  // slicer inputs are kept so that the error bits can be formed once the
+  // threshold code of their output edge is known.
+  int last_level = 0;
+
+  typedef struct {
+    bit valid;
+    bit after_gap;
+    int level[LANES];
+    bit esign[LANES];
+    int slicer_in[LANES];
+  } word_t;
+
+  word_t expect_ring[RING];
+  bit expect_set[RING];
+  int code_ring[RING];
+  bit enable_ring[RING];
+
+  function automatic int amplitude(input int index);
+    return 2 * index - 3;
+  endfunction
+
+  function automatic int slice(input int z, input int level);
+    return int'(z >= -2 * level) + int'(z >= 0) + int'(z >= 2 * level);
+  endfunction
+
+  function automatic int clamp_y(input int value);
+    if (value > 255) return 255;
+    if (value < -256) return -256;
+    return value;
+  endfunction
+
+  // WORD SOURCE
+  bit last_valid = 1'b0;
+
+  task automatic drive_word(input bit valid, input int level, input int isi, input int kind);
+    word_t word;
+    int y;
+    int z;
+    int index;
+    int target;
+    int code_value;
+    code_value = $signed(dac_code);
+    word.valid = valid;
+    word.after_gap = valid && !last_valid;
+    last_valid = valid;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int lane_kind;
+      lane_kind = (kind == KIND_MIXED) ? $urandom_range(1, 0) : kind;
+      if (lane_kind == KIND_UNIFORM) begin
+        y = int'($urandom_range(511, 0)) - 256;
+      end else begin
+        case ($urandom_range(
+            3, 0
+        ))
+          0: target = 2 * level * (int'($urandom_range(2, 0)) - 1);
+          1: target = level * amplitude($urandom_range(3, 0));
+          2: target = 2 * code_value;
+          default: target = int'($urandom_range(1000, 0)) - 500;
+        endcase
+        y = clamp_y(target + isi * amplitude(last_level) + int'($urandom_range(2, 0)) - 1);
+      end
+      y_data[9*lane+:9] = y[8:0];
+      if (valid) begin
+        z = y - isi * amplitude(last_level);
+        index = slice(z, level);
+        word.level[lane] = index;
+        word.slicer_in[lane] = z;
+        word.esign[lane] = (z - level * amplitude(index)) < 0;
+        level_hits[index]++;
+        last_level = index;
+      end
+    end
+    y_valid = valid;
+    y_level = level[7:0];
+    y_isi = isi[8:0];
+    expect_ring[(cycle+LATENCY)%RING] = word;
+    expect_set[(cycle+LATENCY)%RING] = 1'b1;
+  endtask
+
+  // OUTPUT CHECK
+  // Bits registered at edge m use the code and enable driven after edge m - 2.
+  task automatic check_port();
+    word_t word;
+    int slot;
+    int code_value;
+    bit enable;
+    bit err;
+    slot = cycle % RING;
+    if (!expect_set[slot]) begin
+      if (dfe_valid !== 1'b0) fail("valid out of reset without a word");
+      return;
+    end
+    word = expect_ring[slot];
+    expect_set[slot] = 1'b0;
+    if (dfe_valid !== word.valid) begin
+      fail($sformatf("valid %b, expected %b", dfe_valid, word.valid));
+      return;
+    end
+    if (!word.valid) return;
+    code_value = code_ring[(cycle+RING-2)%RING];
+    enable = enable_ring[(cycle+RING-2)%RING];
+    for (int lane = 0; lane < LANES; lane++) begin
+      err = enable && (word.slicer_in[lane] > 2 * code_value);
+      if (dfe_dec[2*lane+:2] !== word.level[lane][1:0])
+        fail($sformatf(
+             "lane %0d decision %0d, expected %0d", lane, dfe_dec[2*lane+:2], word.level[lane]));
+      if (dfe_esign[lane] !== word.esign[lane])
+        fail($sformatf(
+             "lane %0d error sign %b, expected %b (z %0d)",
+             lane,
+             dfe_esign[lane],
+             word.esign[lane],
+             word.slicer_in[lane]
+             ));
+      if (dfe_err[lane] !== err)
+        fail($sformatf(
+             "lane %0d error bit %b, expected %b (z %0d, code %0d)",
+             lane,
+             dfe_err[lane],
+             err,
+             word.slicer_in[lane],
+             code_value
+             ));
+    end
+    checked++;
+    if (enable) checked_err_on++;
+    if (word.after_gap) checked_after_gap++;
+  endtask
+
+  // CONTROL SOURCE
+  task automatic drive_control();
+    if ($urandom_range(7, 0) == 0) thr_enable = ~thr_enable;
+    if ($urandom_range(3, 0) == 0) dac_code = 7'($urandom_range(127, 0));
+    code_ring[cycle%RING]   = $signed(dac_code);
+    enable_ring[cycle%RING] = thr_enable;
+  endtask
+
+  task automatic random_set(output int level, output int isi);
+    int h1;
+    case ($urandom_range(
+        5, 0
+    ))
+      0: level = 0;
+      1: level = 255;
+      2: level = $urandom_range(40, 1);
+      default: level = $urandom_range(255, 0);
+    endcase
+    if ($urandom_range(1, 0) == 0) begin
+      h1  = int'($urandom_range(255, 0)) - 128;
+      isi = (level * h1 + 64) >>> 7;
+    end else begin
+      isi = int'($urandom_range(508, 0)) - 255;
+    end
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  // The pipeline drops its words and the previous decision returns to index 0.
+  task automatic apply_reset(input int cycles);
+    rst_n = 1'b0;
+    last_level = 0;
+    last_valid = 1'b0;
+    for (int slot = 0; slot < RING; slot++) expect_set[slot] = 1'b0;
+    y_valid = 1'b0;
+    repeat (cycles) begin
+      @(posedge clk);
+      cycle++;
+      @(negedge clk);
+      if (dfe_valid !== 1'b0) fail("valid during reset");
+      drive_control();
+    end
+    rst_n = 1'b1;
+  endtask
+
+  int level;
+  int isi;
+  int kind;
+  bit valid;
+  int gap;
+
+  initial begin
+    rst_n = 1'b0;
+    y_data = '0;
+    y_valid = 1'b0;
+    y_level = 8'd32;
+    y_isi = 9'd0;
+    dac_code = 7'd0;
+    thr_enable = 1'b0;
+    for (int slot = 0; slot < RING; slot++) expect_set[slot] = 1'b0;
+    @(negedge clk);
+    drive_control();
+    apply_reset(3);
+    gap = 0;
+    for (int word = 0; word < WORDS; word++) begin
+      @(posedge clk);
+      cycle++;
+      @(negedge clk);
+      check_port();
+      if (word == WORDS / 2) begin
+        apply_reset(2 + $urandom_range(3, 0));
+        continue;
+      end
+      random_set(level, isi);
+      if (gap > 0) begin
+        gap--;
+        valid = 1'b0;
+      end else if ($urandom_range(15, 0) == 0) begin
+        gap   = $urandom_range(5, 0);
+        valid = 1'b0;
+      end else begin
+        valid = 1'b1;
+      end
+      kind = $urandom_range(2, 0);
+      drive_word(valid, level, isi, kind);
+      drive_control();
+    end
+    repeat (LATENCY + 1) begin
+      @(posedge clk);
+      cycle++;
+      @(negedge clk);
+      check_port();
+      drive_word(1'b0, 32, 0, KIND_UNIFORM);
+      drive_control();
+    end
+
+    $display(
+        "checked %0d words, %0d with the error slicer on, %0d after a gap; levels %0d %0d %0d %0d",
+        checked, checked_err_on, checked_after_gap, level_hits[0], level_hits[1], level_hits[2],
+        level_hits[3]);
+    if (checked < MIN_CHECKED || checked_err_on == 0 || checked_after_gap == 0)
+      fail("too few words checked");
+    for (int index = 0; index < 4; index++)
+    if (level_hits[index] == 0) fail("a level never decided");
+    if (errors == 0) $display("PASSED");
+    else $display("FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
