@@ -7,6 +7,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CLOCKS = ("rx_clk", "tx_clk")
 CHECKS = ("setup", "hold")
+SIDES = ("inputs", "outputs")
 
 
 def fail(message):
@@ -23,6 +24,7 @@ def read(path):
 def signoff_figures(text):
     figures = {}
     slacks = {}
+    port_holds = {}
     for number, line in enumerate(text.splitlines(), 1):
         words = line.split()
         if not words:
@@ -32,14 +34,19 @@ def signoff_figures(text):
                 slacks[tuple(words[1:4])] = float(words[4])
             except ValueError:
                 fail("no slack for %s on line %d" % (" ".join(words[1:4]), number))
-        elif words[0] in ("cells", "area_um2", "core_um2", "utilization_pct", "unrouted_nets") and len(words) == 2:
+        elif words[0] == "port_hold" and len(words) == 5:
+            try:
+                port_holds[tuple(words[1:4])] = float(words[4])
+            except ValueError:
+                fail("no port hold slack for %s on line %d" % (" ".join(words[1:4]), number))
+        elif words[0] in ("cells", "hold_buffers", "area_um2", "core_um2", "utilization_pct", "unrouted_nets") and len(words) == 2:
             try:
                 figures[words[0]] = float(words[1])
             except ValueError:
                 fail("unparsed line %d: %s" % (number, line))
         else:
             fail("unparsed line %d: %s" % (number, line))
-    for name in ("cells", "area_um2", "core_um2", "utilization_pct", "unrouted_nets"):
+    for name in ("cells", "hold_buffers", "area_um2", "core_um2", "utilization_pct", "unrouted_nets"):
         if name not in figures:
             fail("no %s in the sign-off report" % name)
     for corner in CORNERS:
@@ -47,7 +54,10 @@ def signoff_figures(text):
             for check in CHECKS:
                 if (corner, clock, check) not in slacks:
                     fail("no %s slack for %s at %s" % (check, clock, corner))
-    return figures, slacks
+            for side in SIDES:
+                if (corner, clock, side) not in port_holds:
+                    fail("no port hold slack for the %s of %s at %s" % (side, clock, corner))
+    return figures, slacks, port_holds
 
 
 # The router's DRC report lists one entry per violation, and its log ends with
@@ -68,10 +78,11 @@ def main():
     reports = Path(sys.argv[1])
     logs = Path(sys.argv[2])
 
-    figures, slacks = signoff_figures(read(reports / "6_signoff.rpt"))
+    figures, slacks, port_holds = signoff_figures(read(reports / "6_signoff.rpt"))
     violations = router_violations(read(reports / "5_route_drc.rpt"), read(logs / "5_2_route.log"))
 
     print("cells            %d" % figures["cells"])
+    print("hold buffers     %d" % figures["hold_buffers"])
     print("area             %.1f um2 (core %.1f um2)" % (figures["area_um2"], figures["core_um2"]))
     print("utilization      %.1f%%" % figures["utilization_pct"])
     print("corner  clock    setup ps   hold ps")
@@ -79,11 +90,19 @@ def main():
         for clock in CLOCKS:
             print("%-7s %-8s %8.1f  %8.1f" % (corner, clock, slacks[(corner, clock, "setup")],
                                              slacks[(corner, clock, "hold")]))
+    print("port hold at each corner's own budget, ps")
+    print("corner  clock    inputs   outputs")
+    for corner in CORNERS:
+        for clock in CLOCKS:
+            print("%-7s %-8s %7.1f  %8.1f" % (corner, clock, port_holds[(corner, clock, "inputs")],
+                                            port_holds[(corner, clock, "outputs")]))
     print("DRC violations   %d" % violations)
     print("unrouted nets    %d" % figures["unrouted_nets"])
 
     misses = ["%s %s at %s %.1f ps" % (check, clock, corner, slack)
               for (corner, clock, check), slack in sorted(slacks.items()) if slack < 0]
+    misses += ["port hold of the %s of %s at %s %.1f ps" % (side, clock, corner, slack)
+               for (corner, clock, side), slack in sorted(port_holds.items()) if slack < 0]
     if violations:
         misses.append("%d DRC violations" % violations)
     if figures["unrouted_nets"]:
