@@ -84,6 +84,82 @@ parameter           default  legal values and meaning
 Any other value stops elaboration with an error naming the parameter. The
 responder always serves all four taps whatever the build.
 
+Port timing
+-----------
+
+Every data port is timed against the clock of its domain in the port table:
+``afe_dec``, ``afe_err``, the APB3 ports, ``afe_dac_code``, ``irq`` and
+``rx_mission`` against ``rx_clk``, and ``pcs_tx_sym``, ``ser_tx_sym``, the
+driver ports and ``tx_mission`` against ``tx_clk``. The resets,
+``afe_cdr_lock``, ``pcs_link_fault`` and ``test_en`` carry the input delays
+of their domain too, although their paths are cut (they are asynchronous or
+static). Times are in ps after the rising edge of the clock at the block's
+clock pin.
+
+The flops on the far side of every data port are clocked from the same source
+as the block, through a clock tree of the same kind as the block's own, so
+they see the edge later than the clock pin by the tree's insertion delay. That
+delay is longer at the slow corner than at the fast one, so the budget is given
+for each corner. The integrator must meet, at each corner:
+
+==================================================  =========  =========
+outside the block, for every data port              fast (BC)  slow (WC)
+==================================================  =========  =========
+clock latency of the flop at the far side, ``rx``   80 to 105  140 to 185
+clock latency of the flop at the far side, ``tx``   55 to 95   110 to 175
+clock-to-Q of a launching flop, at least            30         65
+hold time of a capturing flop, at most              15         30
+wire between that flop and the port, at least       0          0
+logic and wire after its clock edge, with its       632        632
+clock-to-Q or its setup, at most
+==================================================  =========  =========
+
+The latencies are those of the block's own tree with some room: in ``make
+pnr`` its registers see ``rx_clk`` 86 to 103 ps after the pin at the fast
+corner and 155 to 183 ps at the slow one, and ``tx_clk`` 64 to 73 ps and 121
+to 136 ps (an earlier layout had ``tx_clk`` up to 92 and 173 ps). The
+clock-to-Q is that of the fastest flop of the library at the least load and
+slew, and the hold time that of the library's flop at the clock slews of such
+a tree, about 40 ps. The 632 ps are 30% of the period, the share that each
+side of a port has had from the start.
+
+From these the block takes the port delays below. An input delay is the time
+at which the input changes (minimum) or has settled (maximum). A minimum
+output delay of ``-d`` means that the output must not change before ``d``
+after the edge, which the block guarantees. A maximum output delay ``d`` means
+that the output must be valid ``d`` before the next edge.
+
+================================  ==============  ==============
+port delay                        receive         transmit
+================================  ==============  ==============
+input, minimum, fast / slow       110 / 205       85 / 175
+input, maximum                    817.4           807.4
+output, minimum, fast / slow      -120 / -215     -110 / -205
+output, maximum                   552.4           577.4
+================================  ==============  ==============
+
+An input changes no earlier than the least latency, clock-to-Q and wire of its
+corner, and settles no later than the greatest latency of either corner plus
+the share. An output must hold past the greatest latency of its corner plus
+the hold time, and must be valid the share before the least latency of
+either corner. The maximum delays therefore hold at both corners.
+
+One constraint file (``syn/blt_top.sdc``) serves both corners, and a minimum
+delay has a value for each. Taken at both corners, the smaller value would
+time the inputs at the slow corner against a partner as early as at the fast
+one, and the outputs at the fast corner against a partner as late as at the
+slow one, and hold repair would buffer nearly every port for cases that a
+tree of the same kind does not produce. The file therefore gives the inputs their slow-corner value and the
+outputs their fast-corner one. Each flatters the other corner, so sign-off in
+``make pnr`` times the ports again at each corner with that corner's own
+minimum delays and fails on any negative hold slack there.
+
+A partner that does not meet the budget needs delay outside the block, on the
+data or on its clock. The narrowest margin in ``make pnr`` is 7 ps of hold on
+the receive inputs at the fast corner, so a front end that launches
+``afe_dec`` and ``afe_err`` at the root of ``rx_clk``, with no tree of its
+own, does not meet it.
+
 Symbols and the training frame
 ------------------------------
 
