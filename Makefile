@@ -189,3 +189,50 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# BATAAN-EQ
+BEQ_BUILDS  := default no_mlsd lanes16
+BEQ_OPTIONS := LANES=24 LANES=128 MLSD=2 FFE_POST=1 FFE_POST=9
+BEQ         := $(BUILD)/beq
+BEQ_SIM_RANDOM_INIT = $(subst blt_top,beq_top,$(SIM_RANDOM_INIT))
+
+.PHONY: lint-beq lint-beq-options elab-beq test-beq-model beq-cases test-beq-unit test-beq-top check-beq-header
+
+lint-beq: $(addprefix lint-beq-,$(BEQ_BUILDS)) lint-beq-options
+
+# An illegal build option must stop elaboration with an error naming it.
+lint-beq-options:
+	@mkdir -p $(BEQ)/lint
+	for option in $(BEQ_OPTIONS); do \
+	  name=$${option%%=*}; log=$(BEQ)/lint/$$(echo $$option | tr = _).log; \
+	  if $(VERILATOR) --lint-only -Irtl/include -f rtl/beq_rtl.f --top-module beq_top -G$$option \
+	    > $$log 2>&1; then echo "illegal $$option accepted"; exit 1; fi; \
+	  grep -q "beq_param_error_$${name}_must_be" $$log || { echo "no error naming $$name"; exit 1; }; \
+	done
+
+lint-beq-%:
+	@mkdir -p $(BEQ)/lint
+	$(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/beq_$*.f --top-module beq_top
+	$(SLANG) -q -Irtl/include -f rtl/beq_$*.f --top beq_top
+
+elab-beq: $(addprefix elab-beq-,$(BEQ_BUILDS))
+
+elab-beq-%:
+	@mkdir -p $(BEQ)/elab
+	$(call elab_lint_top,beq_top,rtl/beq_$*.f,$(BEQ)/elab/$*.log)
+
+test-beq-model:
+	$(PYTHON) -m pytest -q dv/eqmodel
+
+beq-cases:
+	$(PYTHON) dv/eqmodel/gen_cases.py $(BEQ)/cases
+
+check-beq-header:
+	$(PYTHON) dv/tests/beq_check_header.py
+
+test-beq-unit:
+	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" bash dv/run_tests.sh dv/unit/beq_units.list $(BEQ)/unit
+
+test-beq-top: beq-cases
+	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(BEQ_SIM_RANDOM_INIT)" \
+	  TB_FILES=rtl/beq_default.f,dv/tb/beq_tb.f TB_TOP=beq_tb bash dv/run_tests.sh dv/tests/beq_tests.list $(BEQ)/top

@@ -1,0 +1,1 @@
+-f rtl/beq_rtl.f

@@ -1,0 +1,2 @@
+-f rtl/beq_rtl.f
+-GLANES=16
