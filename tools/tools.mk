@@ -9,6 +9,12 @@ define elab_lint
 	@tail -n 3 $(2)
 endef
 
+# The same check for another top. $(1): top, $(2): build file list, $(3): log
+define elab_lint_top
+	$(GATESYN) lint --top $(1) --rules chip --no-latches --blackbox blt_clock_gate -f $(2) > $(3) 2>&1 || (cat $(3); exit 1)
+	@tail -n 3 $(3)
+endef
+
 # Test runner template; dv/run_tests.sh fills {files}, {top}, {seed} and {work}.
 SIM_RUN = $(POPPY) sim {files} --top {top} --seed {seed}
 
