@@ -160,19 +160,29 @@ of the transition from state ``p`` to state ``q`` is
 
 ``e = y(k0 + s) - t(2q - 3, 2p - 3)``
 
-``bm = (min(|e|, 63)^2) >> 2``
+``bm = (min(|e|, 63)^2) >> 4``
 
-which is 0 to 992 (10 bits). Every state metric starts at 0 before step 0.
+which is 0 to 248 (8 bits). Every state metric starts at 0 before step 0.
 At each step, the new metric of state ``q`` is the minimum over ``p`` of the
 old metric of ``p`` plus the branch metric, and ties go to the smallest
-``p``. Metrics are never renormalized and fit in 15 bits. After step 31 the
+``p``. Metrics are never renormalized and fit in 13 bits. After step 31 the
 window ends in the state of smallest metric, ties going to the smallest
 state, and the decisions of the block are the states of that state's
-surviving path at steps 8 to 23.
+surviving path at steps 8 to 23. Survivors are kept by register exchange.
+The y values of the words before the first word after reset are 0.
 
 The whole-record Viterbi that the targets name uses the same branch metric,
 the same tie rules, all state metrics 0 before the first symbol of the
-record and the best final state.
+record and the final state of smallest metric, ties going to the smallest
+state.
+
+The saturation and the dropped bits were chosen with the reference model on
+the 12 channels and a noise-stressed copy of them. Saturating ``|e|`` below
+the level spacing ``2L`` (at 31 or 47) raised the MLSD errors by 5% to a
+factor of five, while dropping up to 4 LSBs of the square changed the total
+by less than 0.1%. The plan's block, warm-up and depth (16, 8 and 8) were
+kept, because the sliding-block decisions equalled those of the whole-record
+Viterbi on every record.
 
 Modes
 -----

@@ -37,9 +37,9 @@ localparam integer BEQ_DEPTH      = 8;
 localparam integer BEQ_WINDOW     = BEQ_WARMUP + BEQ_BLOCK + BEQ_DEPTH;
 localparam integer BEQ_STATES     = 4;
 localparam integer BEQ_DIFF_MAX   = 63;       // |y - target| saturates here
-localparam integer BEQ_BM_SHIFT   = 2;        // squared difference LSBs dropped
-localparam integer BEQ_BM_W       = 10;
-localparam integer BEQ_PM_W       = 15;       // 32 saturated branch metrics fit
+localparam integer BEQ_BM_SHIFT   = 4;        // squared difference LSBs dropped
+localparam integer BEQ_BM_W       = 8;
+localparam integer BEQ_PM_W       = 13;       // 32 saturated branch metrics fit
 
 // LATENCIES, IN CYCLES FROM THE EDGE THAT SAMPLES THE ADC WORD
 localparam integer BEQ_LAT_FFE    = 5;        // y registered
