@@ -89,7 +89,14 @@ module beq_top_checker #(
   else $error("beq: unmapped offset 0x%03h read 0x%08h", offset, prdata);
 
   // RESET AND UNKNOWN VALUES
-  assert property (@(posedge rx_clk) !rst_n |-> !dfe_valid && !pcs_valid)
+  // From a random start the synchronizer output can begin at 0, and then the
+  // simulator clears the valid registers only at the first clock edge, so the
+  // check starts one edge into reset.
+  int unsigned reset_edges = 0;
+
+  always @(posedge rx_clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+
+  assert property (@(posedge rx_clk) !rst_n && reset_edges > 0 |-> !dfe_valid && !pcs_valid)
   else $error("beq: a valid output high in reset");
 
   assert property (@(posedge rx_clk) disable iff (!rst_n) !$isunknown(

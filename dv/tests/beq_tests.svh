@@ -1,0 +1,561 @@
+// COMMON STEPS
+
+// Mode of a case test: +MODE=dfe or +MODE=mlsd, MLSD by default where built.
+function automatic bit case_mode();
+  string mode;
+  if ($value$plusargs("MODE=%s", mode)) return mode == "mlsd";
+  return MLSD != 0;
+endfunction
+
+// Case of a test: +CASE=name, or the name the test carries.
+function automatic string case_of(string fallback);
+  string name;
+  if ($value$plusargs("CASE=%s", name)) return name;
+  return fallback;
+endfunction
+
+function automatic bit starts_with(string text, string prefix);
+  return text.len() >= prefix.len() && text.substr(0, prefix.len() - 1) == prefix;
+endfunction
+
+function automatic string after(string text, string prefix);
+  return text.substr(prefix.len(), text.len() - 1);
+endfunction
+
+function automatic int invalid_inside();
+  int count = 0;
+  for (int i = 0; i < u_case.words() - 1; i++) if (!u_case.valid[i]) count++;
+  return count;
+endfunction
+
+// Longest run of invalid words with valid words on both sides, the first
+// of equal ones.
+task automatic find_gap(output int first, output int last);
+  int i = 0;
+  first = -1;
+  last = -1;
+  while (i < u_case.words() - 1) begin
+    int j = i;
+    while (j < u_case.words() - 1 && !u_case.valid[j]) j++;
+    if (j > i && i > 0 && u_case.valid[j] && (first < 0 || j - i > last - first + 1)) begin
+      first = i;
+      last = j - 1;
+    end
+    i = j + 1;
+  end
+endtask
+
+task automatic expect_reset_registers();
+  u_apb.expect_read(BEQ_REG_ID, BEQ_ID_VALUE);
+  u_apb.expect_read(BEQ_REG_BUILD, 32'(LANES) | (32'(FFE_POST) << 8) | (32'(MLSD != 0) << 12) | (32'(TAPS) << 16));
+  u_apb.expect_read(BEQ_REG_CTRL, 32'h1);
+  u_apb.expect_read(BEQ_REG_MODE, {31'd0, MODE_RESET});
+  u_apb.expect_read(BEQ_REG_STATUS, {31'd0, MODE_RESET});
+  u_apb.expect_read(BEQ_REG_DROP_COUNT, 32'h0);
+  u_apb.expect_read(BEQ_REG_COMMIT, 32'h0);
+  for (int t = 0; t <= BEQ_MAX_TAPS - 1; t++)
+    u_apb.expect_read(tap_address(t), (t == BEQ_FFE_PRE && t < TAPS) ? 32'd64 : 32'd0);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+  u_apb.expect_read(BEQ_REG_H1, 32'd0);
+endtask
+
+// CASE TESTS
+
+task automatic test_agree(input string name, input bit mlsd_mode);
+  agree(name, mlsd_mode);
+endtask
+
+task automatic test_gap();
+  load_case(case_of("gap"));
+  if (invalid_inside() == 0) fail_now("gap case has no invalid word before its last one");
+  agree(case_name, case_mode());
+endtask
+
+task automatic test_set_change();
+  load_case(case_of("set_change"));
+  if (u_case.sets() < 2) fail_now("set change case has a single set line");
+  agree(case_name, case_mode());
+endtask
+
+// Counts symbol errors of both detectors against the transmitted levels
+// and checks the MLSD gain target.
+task automatic test_gain(input string name);
+  int  h1_min = 127;
+  real ratio;
+  agree(name, 1'b1);
+  for (int s = 0; s < u_case.sets(); s++) if (u_case.set_h1(s) < h1_min) h1_min = u_case.set_h1(s);
+  ratio = (dfe_symbols > 0) ? real'(dfe_port_symbol_errors) / real'(dfe_symbols) : 1.0;
+  $display("gain %s: DFE %0d errors in %0d symbols (ratio %.3e), MLSD %0d errors, MLSD/DFE %.3f, h1 %0d/128", name,
+           dfe_port_symbol_errors, dfe_symbols, ratio, mlsd_port_symbol_errors,
+           dfe_port_symbol_errors > 0 ? real'(mlsd_port_symbol_errors) / real'(dfe_port_symbol_errors) : 0.0, h1_min);
+  check(dfe_port_symbol_errors == dfe_model_symbol_errors && mlsd_port_symbol_errors == mlsd_model_symbol_errors,
+        $sformatf("error counts differ from the model: DFE %0d/%0d, MLSD %0d/%0d", dfe_port_symbol_errors,
+                  dfe_model_symbol_errors, mlsd_port_symbol_errors, mlsd_model_symbol_errors));
+  check(mlsd_symbols == dfe_symbols, $sformatf("MLSD counted %0d symbols, DFE %0d", mlsd_symbols, dfe_symbols));
+  // SLIDING-BLOCK LOSS
+  check(u_case.viterbi_errors >= 0, "the case gives no whole-record Viterbi error count");
+  $display("loss %s: MLSD %0d errors, whole-record Viterbi %0d errors", name, mlsd_port_symbol_errors,
+           u_case.viterbi_errors);
+  if (u_case.viterbi_errors >= 100)
+    check(10 * mlsd_port_symbol_errors <= 11 * u_case.viterbi_errors,
+          $sformatf("MLSD %0d symbol errors, over 10%% above the whole-record Viterbi's %0d", mlsd_port_symbol_errors,
+                    u_case.viterbi_errors));
+
+  // GAIN
+  check(dfe_port_symbol_errors >= 100,
+        $sformatf("%0d DFE symbol errors, fewer than the 100 that the gain target needs", dfe_port_symbol_errors));
+  check(mlsd_port_symbol_errors <= dfe_port_symbol_errors,
+        $sformatf("MLSD %0d symbol errors, more than the DFE's %0d", mlsd_port_symbol_errors, dfe_port_symbol_errors));
+  // h1 >= 0.4 is 52/128 or more
+  if (h1_min >= 52 && ratio <= 1.0e-3)
+    check(2 * mlsd_port_symbol_errors <= dfe_port_symbol_errors,
+          $sformatf("MLSD %0d symbol errors, more than half the DFE's %0d at h1 %0d/128", mlsd_port_symbol_errors,
+                    dfe_port_symbol_errors, h1_min));
+endtask
+
+// A valid word on both outputs in every cycle of a long run of random samples.
+task automatic test_throughput();
+  int     words = 20000;
+  bit     mlsd_mode = case_mode();
+  longint start;
+  void'($value$plusargs("WORDS=%d", words));
+  if (!fixed_watchdog) max_cycles = edge_count + words + 2000;
+  if (mlsd_mode != MODE_RESET) reg_write(BEQ_REG_MODE, {31'd0, mlsd_mode});
+  settle_mode();
+  clear_counts();
+  monitor_data = 0;
+  start = edge_count + 3;
+  for (int i = 0; i < words; i++) begin
+    wait_edge(start + i - 1);
+    for (int l = 0; l < LANES; l++) adc_data[7*l +: 7] = 7'($urandom_range(0, 127));
+    adc_valid = 1'b1;
+    stream_word[start + i] = -1;
+    stream_valid[start + i] = 1'b1;
+  end
+  @(negedge rx_clk);
+  adc_valid = 1'b0;
+  adc_data = '0;
+  wait_edge(start + words + LAT_DATA_MLSD + 4);
+  $display("throughput: %0d words in, %0d on the DFE port, %0d on the data port", words, dfe_valid_edges, pcs_valid_edges);
+  check(dfe_valid_edges == words, $sformatf("DFE port gave %0d words of %0d", dfe_valid_edges, words));
+  check(pcs_valid_edges == words, $sformatf("data port gave %0d words of %0d", pcs_valid_edges, words));
+  check(first_dfe_valid == start + LAT_DFE, $sformatf("first DFE word at edge %0d, expected %0d", first_dfe_valid,
+                                                      start + LAT_DFE));
+  check(first_pcs_valid == start + (mlsd_mode ? LAT_DATA_MLSD : LAT_DATA_DFE),
+        $sformatf("first data word at edge %0d, expected %0d", first_pcs_valid,
+                  start + (mlsd_mode ? LAT_DATA_MLSD : LAT_DATA_DFE)));
+endtask
+
+// MODE SWITCHES
+
+// Both directions several times in traffic, with a MODE write during a
+// switch each way. Word numbers on the data port follow from the monitor.
+task automatic test_mode_switch();
+  longint s0;
+  int     last_action;
+  if (MLSD == 0) fail_now("mode switches need the MLSD build");
+  load_case(case_of("ch01_gain"));
+  last_action = 360;
+  if (u_case.words() < last_action + 20)
+    fail_now($sformatf("case has %0d words, the switch schedule needs %0d", u_case.words(), last_action + 20));
+  prepare_case(1'b1);
+  clear_counts();
+  s0 = edge_count + 3;
+
+  // MLSD to DFE, then back
+  add_action(s0 + 30, ACTION_WRITE, BEQ_REG_MODE, 0);
+  add_action(s0 + 45, ACTION_STATUS_SWITCH, 0, 0);
+  add_action(s0 + 70, ACTION_DROP_CHECK, 0, 0);
+  add_action(s0 + 75, ACTION_WRITE, BEQ_REG_MODE, 1);
+  add_action(s0 + 95, ACTION_STATUS_SWITCH, 0, 1);
+
+  // MODE written back during a switch to DFE, so the switch to MLSD starts
+  // at e + 32, and back again during that one, so the next starts at e + 47
+  add_action(s0 + 130, ACTION_WRITE, BEQ_REG_MODE, 0);
+  add_action(s0 + 140, ACTION_WRITE, BEQ_REG_MODE, 1);
+  add_action(s0 + 180, ACTION_WRITE, BEQ_REG_MODE, 0);
+  add_action(s0 + 250, ACTION_DROP_CHECK, 0, 0);
+
+  // DROP_COUNT cleared, one more round trip
+  add_action(s0 + 256, ACTION_WRITE, BEQ_REG_DROP_COUNT, 0);
+  add_action(s0 + 260, ACTION_WRITE, BEQ_REG_MODE, 1);
+  add_action(s0 + 315, ACTION_WRITE, BEQ_REG_MODE, 0);
+  add_action(s0 + 325, ACTION_WRITE, BEQ_REG_MODE, 1);
+
+  // DROP_COUNT cleared at an edge that drops a word, which counts after it
+  add_action(s0 + 330, ACTION_WRITE, BEQ_REG_DROP_COUNT, 0);
+  add_action(s0 + last_action, ACTION_DROP_CHECK, 0, 0);
+
+  run_stream(s0);
+  report_stream(1'b1);
+  $display("switches: %0d to MLSD, %0d to DFE, %0d valid words dropped", switches_to_mlsd, switches_to_dfe,
+           drop_event_edge.size());
+  foreach (switch_edge[k]) $display("switch to %s at edge %0d (stream word %0d)", switch_to_mlsd[k] ? "MLSD" : "DFE",
+                                    switch_edge[k], switch_edge[k] - s0);
+  check(switches_to_mlsd == 4 && switches_to_dfe == 4,
+        $sformatf("%0d switches to MLSD and %0d to DFE, expected 4 each", switches_to_mlsd, switches_to_dfe));
+  check(pcs_words == u_case.valid_words() - drop_event_edge.size(),
+        $sformatf("data port gave %0d valid words, expected %0d less %0d dropped", pcs_words, u_case.valid_words(),
+                  drop_event_edge.size()));
+  settle_mode();
+  check_drop_count();
+endtask
+
+// Switches while the sample valid is low: to MLSD with the MODE write inside
+// the first gap, and to DFE with the dropped words spanning it.
+task automatic test_mode_switch_gap();
+  int     first;
+  int     last;
+  longint s0;
+  longint e;
+  if (MLSD == 0) fail_now("mode switches need the MLSD build");
+  load_case(case_of("gap"));
+  find_gap(first, last);
+  if (first < 0) fail_now("gap case has no invalid run between valid words");
+  $display("gap at stream words %0d to %0d", first, last);
+  if (first < 10) fail_now("gap too close to the start of the case for the switches");
+
+  // to MLSD, the write completing at the first invalid word's sampling edge
+  prepare_case(1'b0);
+  clear_counts();
+  s0 = edge_count + 3;
+  add_action(s0 + first, ACTION_WRITE, BEQ_REG_MODE, 1);
+  run_stream(s0);
+  report_stream(1'b0);
+  check(switches_to_mlsd == 1, $sformatf("%0d switches to MLSD, expected 1", switches_to_mlsd));
+  check(pcs_words == u_case.valid_words(), $sformatf("data port gave %0d valid words of %0d", pcs_words,
+                                                     u_case.valid_words()));
+
+  // to DFE, the 32 dropped words starting 5 words before the gap
+  prepare_case(1'b1);
+  clear_counts();
+  s0 = edge_count + 3;
+  e = s0 + first - 5 + LAT_DATA_MLSD;
+  add_action(e - 1, ACTION_WRITE, BEQ_REG_MODE, 0);
+  add_action(e + 40, ACTION_DROP_CHECK, 0, 0);
+  run_stream(s0);
+  report_stream(1'b1);
+  check(switches_to_dfe == 1, $sformatf("%0d switches to DFE, expected 1", switches_to_dfe));
+  check(drop_event_edge.size() < DROPPED_WORDS && drop_event_edge.size() > 0,
+        $sformatf("%0d valid words dropped; the gap should leave between 1 and 31", drop_event_edge.size()));
+  check(pcs_words == u_case.valid_words() - drop_event_edge.size(),
+        $sformatf("data port gave %0d valid words, expected %0d less %0d dropped", pcs_words, u_case.valid_words(),
+                  drop_event_edge.size()));
+endtask
+
+// A build without the MLSD refuses MODE = 1, before and during traffic.
+task automatic test_mode_refused();
+  logic [31:0] data;
+  bit          error;
+  if (MLSD != 0) fail_now("the refusal of MODE = 1 applies to the build without the MLSD");
+  reg_write_raw(BEQ_REG_MODE, 32'h1, error);
+  check(error, "MODE = 1 accepted without the MLSD");
+  u_apb.expect_read(BEQ_REG_MODE, 32'h0);
+  u_apb.expect_read(BEQ_REG_STATUS, 32'h0);
+  u_apb.expect_read(BEQ_REG_BUILD, 32'h0, 32'h1000);
+
+  load_case(case_of("ch01_agree"));
+  prepare_case(1'b0);
+  clear_counts();
+  add_action(edge_count + 3 + u_case.words() / 2, ACTION_WRITE_REFUSED, BEQ_REG_MODE, 1);
+  run_stream(edge_count + 3);
+  report_stream(1'b0);
+  check(pcs_words == u_case.valid_words(), $sformatf("data port gave %0d valid words of %0d", pcs_words,
+                                                     u_case.valid_words()));
+  u_apb.expect_read(BEQ_REG_MODE, 32'h0);
+  u_apb.expect_read(BEQ_REG_STATUS, 32'h0);
+endtask
+
+// THRESHOLD ENABLE
+
+// THR_EN cleared and set again in traffic. The error bits are zero from the
+// second edge after the clearing write and follow the case again from the
+// second edge after the setting one.
+task automatic test_thr_en();
+  longint s0;
+  int     n;
+  int     forced_ones = 0;
+  load_case(case_of("ch01_agree"));
+  n = u_case.words();
+  prepare_case(case_mode());
+  clear_counts();
+  s0 = edge_count + 3;
+  add_action(s0 + n / 3, ACTION_WRITE, BEQ_REG_CTRL, 0);
+  add_action(s0 + 2 * n / 3, ACTION_WRITE, BEQ_REG_CTRL, 1);
+  run_stream(s0);
+  report_stream(case_mode());
+  for (int w = 0; w < n; w++) begin
+    longint port_edge = s0 + w + LAT_DFE;
+    if (u_case.valid[w] && !thr_enabled(port_edge) && u_case.dfe_err[w] != '0) forced_ones++;
+  end
+  $display("error bits forced to zero in %0d words, %0d of which had ones in the case", err_forced_words, forced_ones);
+  check(forced_ones > 0, "no word with error bits fell in the disabled window");
+  u_apb.expect_read(BEQ_REG_CTRL, 32'h1);
+endtask
+
+// REGISTERS
+
+task automatic test_reg_reset();
+  expect_reset_registers();
+endtask
+
+task automatic test_reg_errors();
+  logic [11:0] unmapped[13] = '{12'h018, 12'h01C, 12'h024, 12'h028, 12'h03C, 12'h06C, 12'h078, 12'h07C, 12'h080,
+                              12'h100, 12'h400, 12'h800, 12'hFFC};
+  logic [31:0] data;
+
+  // read-only registers
+  u_apb.write_expect_error(BEQ_REG_ID, 32'h0);
+  u_apb.write_expect_error(BEQ_REG_BUILD, 32'hFFFF_FFFF);
+  u_apb.write_expect_error(BEQ_REG_STATUS, 32'hFFFF_FFFF);
+
+  // unmapped offsets
+  foreach (unmapped[i]) begin
+    u_apb.read_expect_error(unmapped[i]);
+    u_apb.write_expect_error(unmapped[i], 32'hFFFF_FFFF);
+  end
+  expect_reset_registers();
+
+  // taps the build does not have
+  for (int t = TAPS; t < BEQ_MAX_TAPS; t++) reg_write(tap_address(t), 32'h0000_0011);
+  reg_write(BEQ_REG_COMMIT, 32'h1);
+  for (int t = TAPS; t < BEQ_MAX_TAPS; t++) u_apb.expect_read(tap_address(t), 32'h0);
+
+  // unlisted bits
+  reg_write(BEQ_REG_CTRL, 32'hFFFF_FFFE);
+  u_apb.expect_read(BEQ_REG_CTRL, 32'h0);
+  reg_write(BEQ_REG_CTRL, 32'hFFFF_FFFF);
+  u_apb.expect_read(BEQ_REG_CTRL, 32'h1);
+  reg_write(BEQ_REG_LEVEL, 32'hFFFF_FF9C);
+  reg_write(BEQ_REG_H1, 32'h0000_0180);
+  reg_write(tap_address(0), 32'h0000_01C0);
+  reg_write(BEQ_REG_COMMIT, 32'hFFFF_FFFF);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'h0000_009C);
+  u_apb.expect_read(BEQ_REG_H1, 32'hFFFF_FF80);
+  u_apb.expect_read(tap_address(0), 32'hFFFF_FFC0);
+  u_apb.expect_read(BEQ_REG_COMMIT, 32'h0);
+
+  // DROP_COUNT write
+  reg_write(BEQ_REG_DROP_COUNT, 32'h1234_5678);
+  u_apb.expect_read(BEQ_REG_DROP_COUNT, 32'h0);
+
+  // MODE, unlisted bits
+  if (MLSD != 0) begin
+    reg_write(BEQ_REG_MODE, 32'hFFFF_FFFE);
+    u_apb.expect_read(BEQ_REG_MODE, 32'h0);
+    settle_mode();
+    reg_write(BEQ_REG_MODE, 32'hFFFF_FFFF);
+    u_apb.expect_read(BEQ_REG_MODE, 32'h1);
+    settle_mode();
+    check_drop_count();
+  end
+endtask
+
+// Shadow writes load only at COMMIT, only the written coefficients load,
+// and reads return active values.
+task automatic test_commit();
+  int main = BEQ_FFE_PRE;
+  int other = TAPS - 1;
+  int expected[BEQ_MAX_TAPS];
+  for (int t = 0; t < BEQ_MAX_TAPS; t++) expected[t] = (t == main) ? 64 : 0;
+
+  reg_write(tap_address(3), 32'h0000_0005);
+  u_apb.expect_read(tap_address(3), 32'h0);
+  reg_write(BEQ_REG_COMMIT, 32'h0);
+  u_apb.expect_read(tap_address(3), 32'h0);
+  reg_write(BEQ_REG_COMMIT, 32'h1);
+  expected[3] = 5;
+  u_apb.expect_read(tap_address(3), 32'h5);
+
+  // a tap written twice, the level, and nothing else
+  reg_write(tap_address(other), sign8(-7));
+  reg_write(tap_address(other), sign8(9));
+  reg_write(BEQ_REG_LEVEL, 32'd40);
+  u_apb.expect_read(tap_address(other), 32'(expected[other]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+  reg_write(BEQ_REG_COMMIT, 32'h1);
+  expected[other] = 9;
+  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(expected[t]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd40);
+  u_apb.expect_read(BEQ_REG_H1, 32'd0);
+
+  // a commit with nothing written
+  reg_write(BEQ_REG_COMMIT, 32'h1);
+  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(expected[t]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd40);
+
+  // h1 and the main tap, negative values
+  reg_write(BEQ_REG_H1, sign8(-3));
+  reg_write(tap_address(main), sign8(-128));
+  u_apb.expect_read(BEQ_REG_H1, 32'd0);
+  reg_write(BEQ_REG_COMMIT, 32'h1);
+  expected[main] = -128;
+  u_apb.expect_read(BEQ_REG_H1, 32'hFFFF_FFFD);
+  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(expected[t]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd40);
+
+  // every coefficient at once
+  for (int t = 0; t < TAPS; t++) begin
+    expected[t] = 127 - 9 * t;
+    reg_write(tap_address(t), sign8(expected[t]));
+  end
+  reg_write(BEQ_REG_LEVEL, 32'd255);
+  reg_write(BEQ_REG_H1, sign8(127));
+  reg_write(BEQ_REG_COMMIT, 32'h1);
+  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(expected[t]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd255);
+  u_apb.expect_read(BEQ_REG_H1, 32'd127);
+
+  // reset brings back the reset set
+  reset_block(3);
+  expect_reset_registers();
+endtask
+
+// RESETS
+
+// The receive reset in mid-traffic, then the same case from the state it
+// leaves, without a further reset.
+task automatic test_reset_traffic();
+  bit     mlsd_mode = case_mode();
+  longint s0;
+  int     cut;
+  load_case(case_of("ch01_agree"));
+  prepare_case(mlsd_mode);
+  clear_counts();
+  s0 = edge_count + 3;
+  cut = u_case.words() / 2;
+  fork
+    run_stream(s0);
+    begin
+      wait_edge(s0 + cut);
+      while (u_apb.busy) @(negedge rx_clk);
+      stream_abort = 1;
+      reset_assert();
+      cycles(6);
+      reset_release();
+      cycles(1);
+    end
+  join
+  check(dfe_words > 0 && dfe_words < u_case.valid_words(),
+        $sformatf("%0d DFE words before the reset; expected some but not all", dfe_words));
+  expect_reset_registers();
+
+  // the case again
+  dac_code = 7'(u_case.code);
+  if (mlsd_mode != MODE_RESET) reg_write(BEQ_REG_MODE, {31'd0, mlsd_mode});
+  write_shadow(0);
+  reg_write(BEQ_REG_COMMIT, 32'd1);
+  expect_active_set(0);
+  settle_mode();
+  clear_counts();
+  run_stream(edge_count + 3);
+  report_stream(mlsd_mode);
+  check(pcs_words == u_case.valid_words(), $sformatf("data port gave %0d valid words of %0d", pcs_words,
+                                                     u_case.valid_words()));
+endtask
+
+// APB accesses whose access phase is the first cycle after the block leaves
+// reset: a read, then a write that takes effect.
+task automatic test_reset_access();
+  logic [31:0] data;
+  bit          error;
+  longint      first;
+
+  reset_assert();
+  cycles(5);
+  reset_release();
+  first = edge_count + 2;
+  u_apb.transfer(1'b0, BEQ_REG_ID, 32'h0, data, error);
+  check(u_apb.done_edge == first && data == BEQ_ID_VALUE && !error,
+        $sformatf("first read after reset: edge %0d (expected %0d), data 0x%08h, PSLVERR %0d", u_apb.done_edge, first,
+                  data, error));
+
+  reset_assert();
+  cycles(3);
+  reset_release();
+  first = edge_count + 2;
+  u_apb.transfer(1'b1, BEQ_REG_CTRL, 32'h0, data, error);
+  note_write(BEQ_REG_CTRL, 32'h0, error, u_apb.done_edge);
+  check(u_apb.done_edge == first && !error,
+        $sformatf("first write after reset: edge %0d (expected %0d), PSLVERR %0d", u_apb.done_edge, first, error));
+  u_apb.expect_read(BEQ_REG_CTRL, 32'h0);
+
+  // a read in its access phase when the reset asserts completes only after
+  // the block has left reset
+  fork
+    u_apb.transfer(1'b0, BEQ_REG_ID, 32'h0, data, error);
+    begin
+      @(negedge rx_clk);
+      reset_assert();
+      cycles(3);
+      reset_release();
+      first = edge_count + 2;
+    end
+  join
+  check(u_apb.done_edge == first && data == BEQ_ID_VALUE && !error,
+        $sformatf("read held over a reset: completed at edge %0d (expected %0d), data 0x%08h, PSLVERR %0d",
+                  u_apb.done_edge, first, data, error));
+
+  // a reset with an access following straight after the release edge
+  reset_assert();
+  reset_release();
+  first = edge_count + 2;
+  u_apb.transfer(1'b0, BEQ_REG_CTRL, 32'h0, data, error);
+  check(u_apb.done_edge == first && data == 32'h1 && !error,
+        $sformatf("read of CTRL after a one-cycle reset: edge %0d (expected %0d), data 0x%08h, PSLVERR %0d",
+                  u_apb.done_edge, first, data, error));
+  expect_reset_registers();
+endtask
+
+// The first word sampled at the first edge after the block leaves reset,
+// with a case whose first set is the reset set.
+task automatic test_reset_first_word();
+  bit mlsd_mode = MODE_RESET;
+  load_case(case_of("hand_reset_set"));
+  for (int t = 0; t < TAPS; t++)
+    if (u_case.set_tap(0, t) != ((t == BEQ_FFE_PRE) ? 64 : 0)) fail_now("case does not start with the reset set");
+  if (u_case.set_level(0) != 32 || u_case.set_h1(0) != 0) fail_now("case does not start with the reset set");
+  dac_code = 7'(u_case.code);
+  reset_assert();
+  cycles(4);
+  action_edge.delete();
+  action_kind.delete();
+  action_argument.delete();
+  action_value.delete();
+  clear_counts();
+  reset_release();
+  run_stream(edge_count + 2);
+  report_stream(mlsd_mode);
+  check(first_valid_sample == reset_first_edge + 2 || !u_case.valid[0],
+        $sformatf("first word sampled at edge %0d, release edge %0d", first_valid_sample, reset_first_edge));
+endtask
+
+// DISPATCH
+
+task automatic run_test(input string name);
+  if (starts_with(name, "agree_dfe_")) test_agree(case_of({after(name, "agree_dfe_"), "_agree"}), 1'b0);
+  else if (starts_with(name, "agree_")) test_agree(case_of({after(name, "agree_"), "_agree"}), case_mode());
+  else if (starts_with(name, "h05_")) test_agree(case_of({after(name, "h05_"), "_h05"}), case_mode());
+  else if (starts_with(name, "gain_h05_")) test_gain(case_of({after(name, "gain_h05_"), "_gain_stress_h05"}));
+  else if (starts_with(name, "gain_")) test_gain(case_of({after(name, "gain_"), "_gain_stress"}));
+  else if (starts_with(name, "hand_")) test_agree(case_of(name), case_mode());
+  else begin
+    case (name)
+      "gap":              test_gap();
+      "set_change":       test_set_change();
+      "saturation":       test_agree(case_of("random"), case_mode());
+      "throughput":       test_throughput();
+      "mode_switch":      test_mode_switch();
+      "mode_switch_gap":  test_mode_switch_gap();
+      "mode_refused":     test_mode_refused();
+      "thr_en":           test_thr_en();
+      "reg_reset":        test_reg_reset();
+      "reg_errors":       test_reg_errors();
+      "commit":           test_commit();
+      "reset_traffic":    test_reset_traffic();
+      "reset_access":     test_reset_access();
+      "reset_first_word": test_reset_first_word();
+      default:            fail_now($sformatf("unknown test %s", name));
+    endcase
+  end
+endtask
