@@ -266,3 +266,52 @@ had only the requirements and the change to the specification.
      - low
      - None. Listed in the known issues.
      - not covered
+
+Bataan-EQ plan review
+---------------------
+
+The plan of Bataan-EQ was reviewed by a reader who had only the requirements
+and that plan. Test names are the first column of ``dv/tests/beq_tests.list``
+and ``dv/unit/beq_units.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - EQ-01
+     - With white noise, an exact 1 + 0.3D target and the squared metric, a whole-record Viterbi makes 0.50 to 0.83 of the DFE's errors, and the absolute-difference metric makes more errors than the DFE. A target of half the DFE's errors everywhere cannot be met.
+     - high
+     - The squared metric is fixed. The gain target applies where the DFE has 100 or more errors, and asks for half only where h1 is 0.4 or more and the DFE error ratio 1e-3 or less. It is measured with h1 as solved and with h1 written as 0.5.
+     - gain table of the reference model (``make test-beq-model``), ``gain_*`` tests
+   * - EQ-02
+     - Bataan-LT has no measurement-window output and no valid input, so behind the DFE port it would let the adaptation move during its dwells and count invalid words as data.
+     - high
+     - The DFE port keeps Bataan-LT's format, and joining the two blocks is left to later work with its own review.
+     - none in this block
+   * - EQ-03
+     - Holding the data valid low for the latency difference on a switch from MLSD to DFE loses twice the words it counts.
+     - medium
+     - The switch from MLSD to DFE keeps the valid high and drops exactly the words that the DFE path passed, and counts them in DROP_COUNT.
+     - ``mode_switch``, ``mode_switch_gap``, the top-level checker's word count
+   * - EQ-04
+     - A frozen, gated integrator cannot take a software write without breaking the power target, and three writes with a one-word update period leave words with new taps and old L and h1.
+     - medium
+     - Coefficients are written into shadow registers and loaded together by a commit, at one word boundary.
+     - ``commit``, ``set_change``. The meeting of a commit with an adaptation update and the commit while frozen wait for the adaptation.
+   * - EQ-05
+     - An add, a compare and a 4:1 select of 17-bit metrics take about 2.2 ns at the slow corner, over the 2,108 ps period, and two stages a step would miss the latency.
+     - medium
+     - Compare signs from a carry-save form in parallel with the adds, branch metrics a stage ahead, metrics as narrow as the model allows. One ACS stage is synthesized alone before the MLSD is written.
+     - synthesis of one ACS stage alone (+26.9 ps) and of the whole block (``make synth-beq``)
+
+The reference model later showed that the restated gain target still fails
+on the plan's channel set. The channels carry almost no ISI after the
+partner's best preset, so no detector makes an error on them, and on a
+noise-stressed copy the FFE makes the target's post-cursor from the noise as
+well, so the MLSD makes more errors than the DFE. The figures and the open
+item are in the known issues.

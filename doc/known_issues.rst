@@ -52,3 +52,51 @@ Checks not yet run
 - The netlists run one top-level test (``hs_case`` with the presets) and the
   reset test from an unknown state, without timing. No gate-level simulation
   with delays has been run.
+
+Bataan-EQ
+---------
+
+Bataan-EQ is under construction. These items are open in it.
+
+Features not yet built:
+
+- The sign-sign LMS adaptation, the monitors (mean-squared error,
+  disagreement count, limit and settled flags) and their interrupts are not
+  built. ``irq`` is held at 0 and ``adapt_freeze`` has no effect. The
+  coefficients are the ones software commits, and a commit takes effect at
+  the next word, because there are no set boundaries yet.
+- Only the MLSD is clock-gated. The gating of the adaptation, the monitors
+  and the threshold compare waits for those units.
+- The DFE port is not joined to Bataan-LT. Bataan-LT would first need a
+  measurement-window output to freeze the adaptation and a pause of its
+  dwell counters while the DFE valid is low (design review EQ-02).
+
+Missed targets:
+
+- MLSD gain. On the 12 channels of the requirements no detector makes an
+  error in 1,999,872 symbols, so the target applies to no channel. On the
+  noise-stressed copy of the channels the MLSD makes 1% to 33% more symbol
+  errors than the DFE on every record with 100 or more DFE errors, both with
+  ``h1`` as solved and with ``h1`` written as 0.5 (README, Bataan-EQ
+  results). The tests ``gain_ch10`` to ``gain_ch12`` and ``gain_h05_ch08`` to
+  ``gain_h05_ch12`` check the target and are marked ``xfail``. The channels
+  carry almost no ISI after the partner's best preset, so a post-cursor in
+  the target is made by the FFE and colours the noise like the target. A
+  detector that whitens the noise (noise-predictive metrics) or a channel
+  set with the partner at a weaker preset would be needed, and both change
+  the plan.
+- The rule of half the DFE's errors (``h1`` of 0.4 or more and a DFE error
+  ratio of 1e-3 or less) is checked on the model's gain table, where only
+  the exact partial-response rows qualify and meet it. The 400-word RTL
+  records never qualify, because every one with 100 DFE errors has a ratio
+  above 1e-3.
+
+Checks not yet run:
+
+- Coverage, formal proofs and layout of Bataan-EQ wait until the block is
+  feature complete. Verilator had not finished compiling the 112-lane
+  testbench after 20 minutes, so the coverage runs will need a smaller
+  build or a longer compile.
+- The noise-stressed channel copy and the exact partial-response rows are
+  constructions of the reference model (``dv/eqmodel/channels.py``), not
+  channels of the requirements.
