@@ -3,7 +3,7 @@ module beq_acs #(
     parameter integer STEP = 31
 ) (
     clk,
-    branch_in,
+    distance_in,
     metric_in,
     path_in,
     metric_q,
@@ -15,24 +15,30 @@ module beq_acs #(
   `include "beq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer BRANCH_BUS_W = BEQ_STATES * BEQ_STATES * BEQ_BM_W;
-  localparam integer METRIC_BUS_W = BEQ_STATES * BEQ_PM_W;
+  // State metrics are kept modulo 2^METRIC_W. A surviving metric is never more
+  // than one branch metric above the smallest, so a difference of two
+  // candidates fits in METRIC_W signed bits and its sign is exact.
+  localparam integer CLIP_W = $clog2(BEQ_DIFF_MAX + 1);
+  localparam integer SQUARE_W = 2 * CLIP_W;
+  localparam integer BRANCH_MAX = (BEQ_DIFF_MAX * BEQ_DIFF_MAX) >> BEQ_BM_SHIFT;
+  localparam integer METRIC_W = $clog2(2 * BRANCH_MAX + 1) + 1;
+  localparam integer DISTANCE_BUS_W = BEQ_STATES * BEQ_STATES * CLIP_W;
+  localparam integer METRIC_BUS_W = BEQ_STATES * METRIC_W;
   localparam integer PATH_W = BEQ_BLOCK * BEQ_DEC_W;
   localparam integer PATH_BUS_W = BEQ_STATES * PATH_W;
-  localparam integer COMPARE_W = BEQ_PM_W + 2;
   localparam integer PAIR_BUS_W = BEQ_STATES * BEQ_STATES;
 
   input wire clk;
-  input wire [BRANCH_BUS_W-1:0] branch_in;  // p to q at index q*STATES+p
+  input wire [DISTANCE_BUS_W-1:0] distance_in;  // p to q at index q*STATES+p
   input wire [METRIC_BUS_W-1:0] metric_in;
   input wire [PATH_BUS_W-1:0] path_in;  // position i is step WARMUP+i
   output reg [METRIC_BUS_W-1:0] metric_q;
   output wire [PATH_BUS_W-1:0] path_out;
 
-  reg [BRANCH_BUS_W-1:0] branch_q;
+  reg [DISTANCE_BUS_W-1:0] distance_q;
 
   always @(posedge clk) begin
-    branch_q <= branch_in;
+    distance_q <= distance_in;
   end
 
   genvar q;
@@ -41,47 +47,35 @@ module beq_acs #(
   genvar i;
   generate
     for (q = 0; q < BEQ_STATES; q = q + 1) begin : g_state
-      wire [BEQ_PM_W*BEQ_STATES-1:0] candidate;
+      wire [METRIC_W*BEQ_STATES-1:0] branch;
+      wire [METRIC_W*BEQ_STATES-1:0] candidate;
       wire [PAIR_BUS_W-1:0] no_later;  // [p*STATES+j]: candidate p <= candidate j
       reg [BEQ_STATES-1:0] wins;
-      reg [BEQ_PM_W-1:0] metric_next;
-      reg [PATH_BUS_W/BEQ_STATES-1:0] path_next;
+      reg [METRIC_W-1:0] metric_next;
+      reg [PATH_W-1:0] path_next;
       reg [BEQ_DEC_W-1:0] choice;
 
-      // ADD
+      // SQUARE AND ADD
       for (p = 0; p < BEQ_STATES; p = p + 1) begin : g_add
-        assign candidate[p*BEQ_PM_W+:BEQ_PM_W] = metric_in[p*BEQ_PM_W+:BEQ_PM_W] +
-            {{(BEQ_PM_W - BEQ_BM_W) {1'b0}}, branch_q[(q*BEQ_STATES+p)*BEQ_BM_W+:BEQ_BM_W]};
+        wire [  CLIP_W-1:0] distance = distance_q[(q*BEQ_STATES+p)*CLIP_W+:CLIP_W];
+        // The metric drops the low bits of the square.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [SQUARE_W-1:0] square = distance * distance;
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign branch[p*METRIC_W+:METRIC_W] = {
+          {(METRIC_W - BEQ_BM_W) {1'b0}}, square[BEQ_BM_SHIFT+:BEQ_BM_W]
+        };
+        assign candidate[p*METRIC_W+:METRIC_W] = metric_in[p*METRIC_W+:METRIC_W] +
+            branch[p*METRIC_W+:METRIC_W];
       end
 
       // COMPARE
-      // The sign of (metric j + branch j) - (metric p + branch p) is taken from a
-      // carry-save sum of the four operands, so it does not wait for the adds.
       for (p = 0; p < BEQ_STATES; p = p + 1) begin : g_first
         for (j = 0; j < BEQ_STATES; j = j + 1) begin : g_second
           if (j > p) begin : g_pair
-            wire [COMPARE_W-1:0] add_metric = {2'b00, metric_in[j*BEQ_PM_W+:BEQ_PM_W]};
-            wire [COMPARE_W-1:0] add_branch = {
-              {(COMPARE_W - BEQ_BM_W) {1'b0}}, branch_q[(q*BEQ_STATES+j)*BEQ_BM_W+:BEQ_BM_W]
-            };
-            wire [COMPARE_W-1:0] sub_metric = ~{2'b00, metric_in[p*BEQ_PM_W+:BEQ_PM_W]};
-            wire [COMPARE_W-1:0] sub_branch = ~{
-              {(COMPARE_W - BEQ_BM_W) {1'b0}}, branch_q[(q*BEQ_STATES+p)*BEQ_BM_W+:BEQ_BM_W]
-            };
-            wire [COMPARE_W-1:0] sum_first = add_metric ^ add_branch ^ sub_metric;
-            wire [COMPARE_W-2:0] carry_first = (add_metric[COMPARE_W-2:0] &
-                add_branch[COMPARE_W-2:0]) | (add_metric[COMPARE_W-2:0] &
-                sub_metric[COMPARE_W-2:0]) | (add_branch[COMPARE_W-2:0] &
-                sub_metric[COMPARE_W-2:0]);
-            wire [COMPARE_W-1:0] shift_first = {carry_first, 1'b1};
-            wire [COMPARE_W-1:0] sum_second = sum_first ^ shift_first ^ sub_branch;
-            wire [COMPARE_W-2:0] carry_second = (sum_first[COMPARE_W-2:0] &
-                shift_first[COMPARE_W-2:0]) | (sum_first[COMPARE_W-2:0] &
-                sub_branch[COMPARE_W-2:0]) | (shift_first[COMPARE_W-2:0] &
-                sub_branch[COMPARE_W-2:0]);
-            wire [COMPARE_W-1:0] shift_second = {carry_second, 1'b1};
-            wire [COMPARE_W-1:0] difference = sum_second + shift_second;
-            assign no_later[p*BEQ_STATES+j] = ~difference[COMPARE_W-1];
+            wire [METRIC_W-1:0] difference = candidate[j*METRIC_W+:METRIC_W] -
+                candidate[p*METRIC_W+:METRIC_W];
+            assign no_later[p*BEQ_STATES+j] = ~difference[METRIC_W-1];
           end else begin : g_none
             assign no_later[p*BEQ_STATES+j] = 1'b0;
           end
@@ -107,19 +101,19 @@ module beq_acs #(
 
       integer source;
       always @(*) begin
-        metric_next = {BEQ_PM_W{1'b0}};
+        metric_next = {METRIC_W{1'b0}};
         path_next   = {PATH_W{1'b0}};
         choice      = {BEQ_DEC_W{1'b0}};
         for (source = 0; source < BEQ_STATES; source = source + 1) begin
-          metric_next = metric_next | ({BEQ_PM_W{wins[source]}} &
-              candidate[source*BEQ_PM_W+:BEQ_PM_W]);
+          metric_next = metric_next | ({METRIC_W{wins[source]}} &
+              candidate[source*METRIC_W+:METRIC_W]);
           path_next = path_next | ({PATH_W{wins[source]}} & path_in[source*PATH_W+:PATH_W]);
           choice = choice | ({BEQ_DEC_W{wins[source]}} & source[BEQ_DEC_W-1:0]);
         end
       end
 
       always @(posedge clk) begin
-        metric_q[q*BEQ_PM_W+:BEQ_PM_W] <= metric_next;
+        metric_q[q*METRIC_W+:METRIC_W] <= metric_next;
       end
 
       // SURVIVOR EXCHANGE

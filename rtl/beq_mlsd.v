@@ -23,14 +23,17 @@ module beq_mlsd #(
       BEQ_LEVEL_W + 2 : BEQ_ISI_W + 1) + 2;
   localparam integer HALF_TARGETS = TRANSITIONS / 2;
   localparam integer TARGET_BUS_W = HALF_TARGETS * TARGET_W;
-  localparam integer BRANCH_BUS_W = TRANSITIONS * BEQ_BM_W;
-  localparam integer METRIC_BUS_W = BEQ_STATES * BEQ_PM_W;
+  localparam integer CLIP_W = $clog2(BEQ_DIFF_MAX + 1);
+  localparam integer DISTANCE_BUS_W = TRANSITIONS * CLIP_W;
+  localparam integer BRANCH_MAX = (BEQ_DIFF_MAX * BEQ_DIFF_MAX) >> BEQ_BM_SHIFT;
+  localparam integer METRIC_W = $clog2(2 * BRANCH_MAX + 1) + 1;  // modulo, as in beq_acs
+  localparam integer METRIC_BUS_W = BEQ_STATES * METRIC_W;
   localparam integer PATH_W = BEQ_BLOCK * BEQ_DEC_W;
   localparam integer PATH_BUS_W = BEQ_STATES * PATH_W;
   localparam integer STAGES = WINDOWS * BEQ_WINDOW;
 
   // Edges from the input word to the decisions: one for the input registers,
-  // one for the branch metrics, one a step, one for the final state and one
+  // one for the distances, one a step, one for the final state and one
   // for the output register.
   localparam integer OUTPUT_PAD = BEQ_LAT_MLSD - BEQ_LAT_FFE - BEQ_WINDOW - 4;
 
@@ -164,16 +167,16 @@ module beq_mlsd #(
         localparam integer STAGE = window * BEQ_WINDOW + step;
 
         wire [BEQ_Y_W-1:0] sample;
-        wire [BRANCH_BUS_W-1:0] branch;
+        wire [DISTANCE_BUS_W-1:0] distance;
         wire [METRIC_BUS_W-1:0] metric_in;
         wire [PATH_BUS_W-1:0] path_in;
 
         assign sample = skew_q[(line_base(SOURCE_LANE)+DELAY-1)*BEQ_Y_W+:BEQ_Y_W];
 
         beq_mlsd_branch u_branch (
-            .sample(sample),
-            .target(target),
-            .branch(branch)
+            .sample  (sample),
+            .target  (target),
+            .distance(distance)
         );
 
         // ADD COMPARE SELECT
@@ -189,12 +192,12 @@ module beq_mlsd #(
         beq_acs #(
             .STEP(step)
         ) u_acs (
-            .clk      (gclk),
-            .branch_in(branch),
-            .metric_in(metric_in),
-            .path_in  (path_in),
-            .metric_q (metric_chain[STAGE*METRIC_BUS_W+:METRIC_BUS_W]),
-            .path_out (path_chain[STAGE*PATH_BUS_W+:PATH_BUS_W])
+            .clk        (gclk),
+            .distance_in(distance),
+            .metric_in  (metric_in),
+            .path_in    (path_in),
+            .metric_q   (metric_chain[STAGE*METRIC_BUS_W+:METRIC_BUS_W]),
+            .path_out   (path_chain[STAGE*PATH_BUS_W+:PATH_BUS_W])
         );
       end
     end
@@ -210,19 +213,25 @@ module beq_mlsd #(
       reg [PATH_W-1:0] decision_next;
       reg [PATH_W*(OUTPUT_PAD+1)-1:0] decision_q;
 
-      // Ties go to the smaller state, so exactly one bit of best is set.
+      // Ties go to the smaller state, so exactly one bit of best is set. Final
+      // metrics lie within one branch metric of each other, so the sign of a
+      // modulo difference orders them.
       integer state;
       integer other;
+      reg [METRIC_W-1:0] difference;
       always @(*) begin
+        difference = {METRIC_W{1'b0}};
         for (state = 0; state < BEQ_STATES; state = state + 1) begin
           best[state] = 1'b1;
           for (other = 0; other < BEQ_STATES; other = other + 1) begin
             if (other < state) begin
-              best[state] = best[state] & (final_metric[state*BEQ_PM_W+:BEQ_PM_W] <
-                  final_metric[other*BEQ_PM_W+:BEQ_PM_W]);
+              difference = final_metric[state*METRIC_W+:METRIC_W] -
+                  final_metric[other*METRIC_W+:METRIC_W];
+              best[state] = best[state] & difference[METRIC_W-1];
             end else if (other > state) begin
-              best[state] = best[state] & (final_metric[state*BEQ_PM_W+:BEQ_PM_W] <=
-                  final_metric[other*BEQ_PM_W+:BEQ_PM_W]);
+              difference = final_metric[other*METRIC_W+:METRIC_W] -
+                  final_metric[state*METRIC_W+:METRIC_W];
+              best[state] = best[state] & ~difference[METRIC_W-1];
             end
           end
         end

@@ -1,8 +1,8 @@
-// Branch metrics of the sixteen MLSD transitions for one sample.
+// Clipped distances of the sixteen MLSD transitions for one sample.
 module beq_mlsd_branch (
     sample,
     target,
-    branch
+    distance
 );
 
   // The shared constants are not all used here.
@@ -16,13 +16,12 @@ module beq_mlsd_branch (
       BEQ_LEVEL_W + 2 : BEQ_ISI_W + 1) + 2;
   localparam integer DIFF_W = ((TARGET_W > BEQ_Y_W) ? TARGET_W : BEQ_Y_W) + 1;
   localparam integer CLIP_W = $clog2(BEQ_DIFF_MAX + 1);
-  localparam integer SQUARE_W = 2 * CLIP_W;
   localparam [CLIP_W-1:0] CLIP_MAX = BEQ_DIFF_MAX[CLIP_W-1:0];
   localparam [DIFF_W-1:0] DIFF_LIMIT = BEQ_DIFF_MAX[DIFF_W-1:0];
 
   input wire [BEQ_Y_W-1:0] sample;
   input wire [HALF_TARGETS*TARGET_W-1:0] target;  // p to q at index q*STATES+p
-  output wire [TRANSITIONS*BEQ_BM_W-1:0] branch;
+  output wire [TRANSITIONS*CLIP_W-1:0] distance;
 
   wire signed [DIFF_W-1:0] sample_wide = {{(DIFF_W - BEQ_Y_W) {sample[BEQ_Y_W-1]}}, sample};
 
@@ -38,12 +37,8 @@ module beq_mlsd_branch (
       wire signed [DIFF_W-1:0] difference = (t < HALF_TARGETS) ?
           sample_wide - target_wide : sample_wide + target_wide;
       wire [DIFF_W-1:0] magnitude = difference[DIFF_W-1] ? -difference : difference;
-      wire [CLIP_W-1:0] clipped = (magnitude > DIFF_LIMIT) ? CLIP_MAX : magnitude[CLIP_W-1:0];
-      // The metric drops the low bits of the square.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [SQUARE_W-1:0] square = clipped * clipped;
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign branch[t*BEQ_BM_W+:BEQ_BM_W] = square[BEQ_BM_SHIFT+:BEQ_BM_W];
+      assign distance[t*CLIP_W+:CLIP_W] = (magnitude > DIFF_LIMIT) ? CLIP_MAX :
+          magnitude[CLIP_W-1:0];
     end
   endgenerate
 
