@@ -1,10 +1,16 @@
 # Arguments: output folder, top, file list, constraints, clock-gate model, libraries
-lassign $argv out_dir top file_list sdc_file gate_model
+# The top word is the module name, optionally followed by NAME=VALUE
+# parameter settings in the same word ("beq_mlsd LANES=16").
+lassign $argv out_dir top_spec file_list sdc_file gate_model
 set libs [lrange $argv 5 end]
+set top [lindex $top_spec 0]
+set top_parameters [lrange $top_spec 1 end]
 
 # SOURCES
-# The clock-gate wrapper is swapped for the model on the library's cell. Top
-# parameters of the list apply only when the top is built.
+# The clock-gate wrapper is swapped for the model on the library's cell. The
+# parameters of a list are build options of a block's top level (a module
+# named *_top), so they apply only when such a top is built. Settings in the
+# top word come after them and win.
 set includes {}
 set parameters {}
 set sources {}
@@ -47,10 +53,13 @@ set read_options [list -top $top]
 foreach dir $includes {
   lappend read_options -include $dir
 }
-if {$top eq "blt_top"} {
+if {[string match "*_top" $top]} {
   foreach setting $parameters {
     lappend read_options -parameter $setting
   }
+}
+foreach setting $top_parameters {
+  lappend read_options -parameter $setting
 }
 read_rtl {*}$read_options {*}$sources
 set_design_rules -same_polarity
@@ -69,6 +78,21 @@ proc ends_named {prefix} {
     }
   }
   return $ends
+}
+
+# Registers whose names begin with one of the prefixes.
+proc ends_named_registers {prefixes} {
+  set found {}
+  foreach cell [all_registers] {
+    set name [get_full_name $cell]
+    foreach prefix $prefixes {
+      if {[string match "${prefix}*" $name]} {
+        lappend found $cell
+        break
+      }
+    }
+  }
+  return $found
 }
 
 proc report_ends {title ends} {
@@ -91,8 +115,8 @@ foreach clock [all_clocks] {
 puts "=== outputs"
 report_checks -to [all_outputs] -digits 1
 
-if {$top eq "blt_top"} {
-  set units {
+set unit_prefixes {
+  blt_top {
     framer     {u_framer.}
     crossing   {u_bundle_launch. u_bundle_capture. u_rx_reset_sync. u_tx_reset_sync.
                 u_cdr_lock_sync. u_link_fault_sync. u_tx_ready_sync. u_tx_mission_sync.}
@@ -104,11 +128,22 @@ if {$top eq "blt_top"} {
     eye        {u_eye_monitor.}
     climber    {u_hill_climber.}
   }
-  foreach {unit prefixes} $units {
+  beq_top {
+    ffe        {u_ffe.}
+    dfe        {u_dfe.}
+    mlsd       {g_mlsd.u_mlsd.}
+    out        {u_out.}
+    registers  {u_regs. u_reset_sync.}
+  }
+}
+
+if {[dict exists $unit_prefixes $top]} {
+  foreach {unit prefixes} [dict get $unit_prefixes $top] {
     set ends {}
     foreach prefix $prefixes {
       lappend ends {*}[ends_named $prefix]
     }
+    puts "=== unit $unit registers [llength [ends_named_registers $prefixes]]"
     report_ends "unit $unit" $ends
   }
 }
