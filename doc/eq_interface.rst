@@ -168,7 +168,10 @@ old metric of ``p`` plus the branch metric, and ties go to the smallest
 ``p``. Metrics are never renormalized and fit in 13 bits. After step 31 the
 window ends in the state of smallest metric, ties going to the smallest
 state, and the decisions of the block are the states of that state's
-surviving path at steps 8 to 23. Survivors are kept by register exchange.
+surviving path at steps 8 to 23. Survivors are kept by register exchange,
+and the metrics are held modulo 4,096. Two candidates of one step never
+differ by more than 1,984, so the sign of their 12-bit difference decides
+every compare as the full values would.
 The y values of the words before the first word after reset are 0.
 
 The whole-record Viterbi that the targets name uses the same branch metric,
@@ -292,7 +295,7 @@ the same edge
 CTRL write and a word at the threshold     bits registered at ``c + 1`` use
 stage                                      the old enable, from ``c + 2``
                                            the new one
-``adc_valid`` low during a switch         the switch timing is unchanged,
+``adc_valid`` low during a switch          the switch timing is unchanged,
                                            invalid words keep their valid
                                            low on the port
 reset during an APB access                 the access does not complete,
