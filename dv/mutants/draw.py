@@ -9,6 +9,8 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
+PREFIX = "M"
+SEED = "blt-mutants-"
 
 # UNITS AND SHARES
 UNITS = {
@@ -89,6 +91,51 @@ ROW_TESTS = {
     "M30": "handover",  # software restart cause
     "M31": "handover",  # training started from CTRL
 }
+
+# BATAAN-EQ
+# Its own table, rows E01 to E30, drawn once over the units of the block.
+BEQ = {
+    "TABLE": os.path.join(ROOT, "dv", "mutants", "beq_mutants.tsv"),
+    "WORK": os.path.join(ROOT, "build", "beq", "mutants"),
+    "PREFIX": "E",
+    "SEED": "beq-mutants-",
+    "UNITS": {
+        "ffe": ["rtl/beq_ffe.v", "rtl/beq_adder_tree.v"],
+        "dfe": ["rtl/beq_dfe.v", "rtl/beq_dfe_prefix.v"],
+        "mlsd": ["rtl/beq_mlsd.v", "rtl/beq_mlsd_branch.v", "rtl/beq_acs.v"],
+        "out": ["rtl/beq_out.v"],
+        "regs": ["rtl/beq_regs.v", "rtl/beq_top.v"],
+    },
+    "SHARES": {
+        "ffe": (2, 4),
+        "dfe": (3, 4),
+        "mlsd": (3, 5),
+        "out": (4, 1),
+        "regs": (3, 1),
+    },
+    "DRAWS": [["ffe", "dfe", "mlsd", "out", "regs"]],
+    # E19 and E21 did not build and left the table.
+    "REFILLS": [("refill-1", ["ffe", "mlsd"], 31)],
+    "TESTS": {
+        "rtl/beq_ffe.v": "beq_ffe",
+        "rtl/beq_adder_tree.v": "beq_ffe",
+        "rtl/beq_dfe.v": "beq_dfe",
+        "rtl/beq_dfe_prefix.v": "beq_dfe",
+        "rtl/beq_mlsd.v": "beq_mlsd",
+        "rtl/beq_mlsd_branch.v": "beq_mlsd",
+        "rtl/beq_acs.v": "beq_mlsd",
+        "rtl/beq_out.v": "mode_switch",
+        "rtl/beq_regs.v": "commit",
+        "rtl/beq_top.v": "agree_ch07",
+    },
+    "ROW_TESTS": {},
+}
+
+
+def select_block(name):
+    if name == "beq":
+        globals().update(BEQ)
+
 
 HEADER = [
     "# Deliberate test bugs. Every row is a fault that dv/mutants/run.sh applies to a copy",
@@ -328,7 +375,7 @@ def random_source(label):
     os.makedirs(os.path.join(WORK, "random"), exist_ok=True)
     path = os.path.join(WORK, "random", label + ".bin")
     with open(path, "wb") as stream:
-        stream.write(hashlib.shake_256(("blt-mutants-" + label).encode()).digest(1 << 16))
+        stream.write(hashlib.shake_256((SEED + label).encode()).digest(1 << 16))
     return path
 
 
@@ -382,7 +429,7 @@ def draw(label, units, rows, need, first=1):
         if need[(unit, kind)] <= 0:
             continue
         need[(unit, kind)] -= 1
-        row_id = "M%02d" % max([first] + [int(row["id"][1:]) + 1 for row in rows])
+        row_id = PREFIX + "%02d" % max([first] + [int(row["id"][1:]) + 1 for row in rows])
         operators = sorted(set(operator for operator, _ in options))
         operator = shuf(operators, row_id + "-operator")[0]
         choices = [new for name, new in options if name == operator]
@@ -441,8 +488,12 @@ def locate(row):
 
 
 def main():
+    if "--block" in sys.argv:
+        select_block(sys.argv[sys.argv.index("--block") + 1])
     if "--locate" in sys.argv:
         wanted = sys.argv[sys.argv.index("--locate") + 1]
+        if wanted.startswith(BEQ["PREFIX"]):
+            select_block("beq")
         row = next((row for row in read_table() if row["id"] == wanted), None)
         found = locate(row) if row else None
         if found:

@@ -15,10 +15,11 @@ make_copy() {
   done
 }
 
-# Test lists and the testbench of their short lines (name seed options)
-TEST_LISTS="dv/unit/units.list:- dv/tests/tests.list:${TB_FILES:-}:${TB_TOP:-}
+# Test lists and the testbench of their short lines (name seed options).
+# MUTANT_LISTS replaces them for another block's table.
+TEST_LISTS=${MUTANT_LISTS:-"dv/unit/units.list:- dv/tests/tests.list:${TB_FILES:-}:${TB_TOP:-}
   dv/tests/recovery.list:rtl/blt_rtl.f,dv/tb/tb_link.f:tb_link
-  dv/tests/regs.list:rtl/blt_rtl.f,dv/tb/tb_link.f:tb_link"
+  dv/tests/regs.list:rtl/blt_rtl.f,dv/tb/tb_link.f:tb_link"}
 export TEST_LISTS
 
 # Result of one test in one copy: pass, fail, no-verdict or timeout. A test is
