@@ -198,6 +198,9 @@ def all_cases(gain_words=GAIN_WORDS, channel_set=None):
     cases.append(random_case("random", DEFAULT_LANES, DEFAULT_POST))
 
     # 16 LANES
+    for chan in channel_set:
+        cases.append(channel_case(chan, f"{chan.name}_agree_l16", chan.solution(DEFAULT_POST, "mmse"),
+                                  7 * AGREE_WORDS // 2, SHORT_LANES))
     chan = channel_set[LANES16_CHANNEL]
     cases.append(channel_case(chan, "l16_agree", chan.solution(DEFAULT_POST, "mmse"), 7 * AGREE_WORDS // 2,
                               SHORT_LANES))
