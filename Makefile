@@ -13,6 +13,7 @@ CC        ?= gcc
 include tools/tools.mk
 
 .PHONY: all check-tools lint lint-options test elab model synth clean test-model test-unit test-top test-regs test-recovery test-train test-pair coverage formal
+.PHONY: check-header check-train coverage-lists coverage-report ci test-times
 
 all: lint test elab
 
@@ -40,67 +41,93 @@ lint-%:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f rtl/blt_$*.f --top-module blt_top
 	$(SLANG) -q -Irtl/include -f rtl/blt_$*.f --top blt_top
 
+# TEST POOL
+# dv/run_tests.sh runs suites (LIST:OUT[:FILES:TOP[:KIND]]) and make targets
+# (@TARGET[:AFTER]) in one pool of JOBS processes, longest first by the times in
+# POOL_TIMES. A suite of kind K runs K_RUN and K_RANDOM_INIT, or SIM_RUN where
+# K_RUN is not set.
+POOL_TIMES = dv/test_times.txt
+POOL_KINDS = $(sort SIM $(foreach suite,$(CI_SUITES),$(word 5,$(subst :, ,$(suite)))))
+POOL = JOBS=$(JOBS) MAKE="$(MAKE)" POOL_OUT=$(BUILD)/ci POOL_ROOT=$(BUILD) POOL_TIMES=$(POOL_TIMES) \
+  $(foreach kind,$(POOL_KINDS),$(kind)_RUN="$(or $($(kind)_RUN),$(SIM_RUN))" \
+  $(kind)_RANDOM_INIT="$($(kind)_RANDOM_INIT)") bash dv/run_tests.sh
+
 # TEST
-test: test-model test-unit test-top test-regs test-recovery test-train test-pair
+SUITE_UNIT     = dv/unit/units.list:$(BUILD)/unit
+SUITE_TOP      = dv/tests/tests.list:$(BUILD)/top:rtl/blt_rtl.f,dv/tb/tb.f:tb
+SUITE_REGS     = dv/tests/regs.list:$(BUILD)/regs:rtl/blt_rtl.f,dv/tb/tb_link.f:tb_link
+SUITE_RECOVERY = dv/tests/recovery.list:$(BUILD)/recovery:rtl/blt_rtl.f,dv/tb/tb_link.f:tb_link
+SUITE_TRAIN    = dv/tests/train.list:$(BUILD)/train/logs:rtl/blt_rtl.f,dv/tb/tb_link.f:tb_link
+SUITE_PAIR     = dv/tests/pair.list:$(BUILD)/pair:rtl/blt_rtl.f,dv/tb/tb_pair.f:tb_pair
+TEST_SUITES    = $(SUITE_UNIT) $(SUITE_TOP) $(SUITE_REGS) $(SUITE_RECOVERY) $(SUITE_TRAIN) $(SUITE_PAIR)
+TEST_TARGETS   = test-model check-header
+
+# The comparison with the model starts once the last training run has ended.
+TRAIN_CHECK = @check-train:$(BUILD)/train/logs
+
+test:
+	$(POOL) $(TEST_SUITES) $(addprefix @,$(TEST_TARGETS)) $(TRAIN_CHECK)
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
 
-test-unit:
-	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" bash dv/run_tests.sh dv/unit/units.list $(BUILD)/unit
-
-test-top:
-	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
-	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb.f TB_TOP=tb bash dv/run_tests.sh dv/tests/tests.list $(BUILD)/top
-
-test-regs:
+check-header:
 	$(PYTHON) dv/tests/check_header.py
-	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
-	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_link.f TB_TOP=tb_link bash dv/run_tests.sh dv/tests/regs.list $(BUILD)/regs
 
-test-recovery:
-	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
-	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_link.f TB_TOP=tb_link bash dv/run_tests.sh dv/tests/recovery.list $(BUILD)/recovery
-
-test-train:
-	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
-	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_link.f TB_TOP=tb_link bash dv/run_tests.sh dv/tests/train.list $(BUILD)/train/logs
+check-train:
 	$(PYTHON) dv/tests/check_train.py
 
+test-unit:
+	$(POOL) $(SUITE_UNIT)
+
+test-top:
+	$(POOL) $(SUITE_TOP)
+
+test-regs: check-header
+	$(POOL) $(SUITE_REGS)
+
+test-recovery:
+	$(POOL) $(SUITE_RECOVERY)
+
+test-train:
+	$(POOL) $(SUITE_TRAIN) $(TRAIN_CHECK)
+
 test-pair:
-	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
-	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb_pair.f TB_TOP=tb_pair bash dv/run_tests.sh dv/tests/pair.list $(BUILD)/pair
+	$(POOL) $(SUITE_PAIR)
 
 # COVERAGE
 # Verilator runs the coverage list, one build per bench and parameter set, and
 # the merged line and branch figures of each build must reach COVERAGE_LIMIT.
-# Every build is made first and in parallel, then shared by the tests.
-COVERAGE       := $(BUILD)/coverage
-COVERAGE_LIMIT := 90
-COVERAGE_RUN    = bash dv/coverage/vlt_run.sh {work} {top} {seed} {files}
+# Every build is a job of its own, shared by the runs of its bench; a run that
+# starts before its build has ended waits for it.
+COVERAGE        := $(BUILD)/coverage
+COVERAGE_LIMIT  := 90
+COVERAGE_VLT     = VERILATOR=$(VERILATOR) VLT_BIN=$(abspath $(COVERAGE)/bin) bash dv/coverage/vlt_run.sh
+COVERAGE_RUN     = env $(COVERAGE_VLT) {work} {top} {seed} {files}
+COVERAGE_BUILD_RUN = env VLT_BUILD_ONLY=1 $(COVERAGE_VLT) {work} {top} {seed} {files}
+COVERAGE_RANDOM_INIT = +verilator+rand+reset+2
+COVERAGE_LISTS   = $(SUITE_UNIT) $(SUITE_TOP) $(SUITE_REGS) $(SUITE_RECOVERY) $(SUITE_PAIR) dv/coverage/coverage.list:-
+COVERAGE_SUITES  = $(COVERAGE)/builds.list:$(COVERAGE)/builds:-:-:COVERAGE_BUILD \
+                   $(COVERAGE)/coverage.list:$(COVERAGE)/runs:-:-:COVERAGE
+COVERAGE_REPORT  = @coverage-report:$(COVERAGE)/runs
 
-coverage:
+coverage: coverage-lists
+	$(POOL) $(COVERAGE_SUITES) $(COVERAGE_REPORT)
+
+coverage-lists:
 	@command -v $(VERILATOR) > /dev/null && command -v verilator_coverage > /dev/null \
 	  || { echo "missing tool: verilator or verilator_coverage"; exit 1; }
 	rm -rf $(COVERAGE)/runs $(COVERAGE)/bin $(COVERAGE)/builds
 	mkdir -p $(COVERAGE)/train
-	{ bash dv/coverage/expand.sh dv/unit/units.list - -; \
-	  bash dv/coverage/expand.sh dv/tests/tests.list rtl/blt_rtl.f,dv/tb/tb.f tb; \
-	  bash dv/coverage/expand.sh dv/tests/regs.list rtl/blt_rtl.f,dv/tb/tb_link.f tb_link; \
-	  bash dv/coverage/expand.sh dv/tests/recovery.list rtl/blt_rtl.f,dv/tb/tb_link.f tb_link; \
-	  bash dv/coverage/expand.sh dv/tests/pair.list rtl/blt_rtl.f,dv/tb/tb_pair.f tb_pair; \
-	  bash dv/coverage/expand.sh dv/coverage/coverage.list - -; } > $(COVERAGE)/coverage.list
+	{ $(foreach suite,$(COVERAGE_LISTS),bash dv/coverage/expand.sh $(word 1,$(subst :, ,$(suite))) \
+	  $(or $(word 3,$(subst :, ,$(suite))),-) $(or $(word 4,$(subst :, ,$(suite))),-);) } > $(COVERAGE)/coverage.list
 	awk '!/^[[:space:]]*(#|$$)/ { params = ""; known = ($$1 == "xfail"); \
 	  for (i = 5 + known; i <= NF; i++) if ($$i ~ /^-G/) params = params " " $$i; \
 	  files = $$(2 + known); top = $$(3 + known); \
 	  if (!((files top params) in seen)) { seen[files top params] = 1; print "build" ++n, files, top, 1 params } }' \
 	  $(COVERAGE)/coverage.list > $(COVERAGE)/builds.list
-	JOBS=$(JOBS) SIM_RUN="$(COVERAGE_RUN)" VLT_BUILD_ONLY=1 \
-	  VERILATOR=$(VERILATOR) VLT_BIN=$(abspath $(COVERAGE)/bin) \
-	  bash dv/run_tests.sh $(COVERAGE)/builds.list $(COVERAGE)/builds
-	JOBS=$(JOBS) SIM_RUN="$(COVERAGE_RUN)" SIM_RANDOM_INIT="+verilator+rand+reset+2" \
-	  VERILATOR=$(VERILATOR) VLT_BIN=$(abspath $(COVERAGE)/bin) \
-	  bash dv/run_tests.sh $(COVERAGE)/coverage.list $(COVERAGE)/runs
+
+coverage-report:
 	$(PYTHON) dv/coverage/report.py $(COVERAGE)/runs $(COVERAGE) dv/coverage/exclusions.txt \
 	  rtl/blt_rtl.f $(COVERAGE_LIMIT)
 
@@ -114,21 +141,23 @@ elab-%:
 # FORMAL PROOFS
 # Every proof must end PASS. A proof in bmc mode counts only with a "# Bounded:"
 # line that gives the reason for its depth.
-FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_PROOFS  := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_TARGETS := $(addprefix formal-,$(basename $(notdir $(FORMAL_PROOFS))))
 
 formal:
-	@mkdir -p $(BUILD)/formal
 	@test -n "$(FORMAL_PROOFS)" || { echo "no proofs in dv/formal"; exit 1; }
-	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(JOBS) -I{} sh -c '\
-	  name=$$(basename {} .sby); \
-	  if grep -q "^mode bmc" {} && ! grep -q "^# Bounded:" {}; then \
-	    echo "FAIL   $$name: bounded run without a stated depth"; exit 1; fi; \
-	  start=$$(date +%s); \
-	  timeout 1200 sby -f {} --prefix $(BUILD)/formal/$$name > $(BUILD)/formal/$$name.log 2>&1; \
-	  rc=$$?; \
-	  result=$$(grep -h "DONE (" $(BUILD)/formal/$$name.log | sed "s/.*DONE (\([A-Z]*\).*/\1/" | sort -u | tr "\n" " "); \
-	  printf "%-6s %-14s %4ds  %s\n" "$${result:-ERROR}" $$name $$(( $$(date +%s) - start )) $(BUILD)/formal/$$name.log; \
-	  test $$rc -eq 0 && test "$$result" = "PASS "'
+	$(POOL) $(addprefix @,$(FORMAL_TARGETS))
+
+formal-%: dv/formal/%.sby
+	@mkdir -p $(BUILD)/formal
+	@if grep -q "^mode bmc" $< && ! grep -q "^# Bounded:" $<; then \
+	  echo "FAIL   $*: bounded run without a stated depth"; exit 1; fi; \
+	start=$$(date +%s); \
+	timeout 1200 sby -f $< --prefix $(BUILD)/formal/$* > $(BUILD)/formal/$*.log 2>&1; \
+	rc=$$?; \
+	result=$$(grep -h "DONE (" $(BUILD)/formal/$*.log | sed "s/.*DONE (\([A-Z]*\).*/\1/" | sort -u | tr "\n" " "); \
+	printf "%-6s %-14s %4ds  %s\n" "$${result:-ERROR}" $* $$(( $$(date +%s) - start )) $(BUILD)/formal/$*.log; \
+	test $$rc -eq 0 && test "$$result" = "PASS "
 
 # SYNTHESIS
 synth: synth-top
@@ -173,9 +202,32 @@ pnr-gate:
 # MUTANTS (deliberate test bugs, each on its own copy of the RTL)
 .PHONY: mutants
 mutants:
-	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
+	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN_ONCE)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
 	  TB_FILES=rtl/blt_rtl.f,dv/tb/tb.f TB_TOP=tb \
 	  bash dv/mutants/run.sh dv/mutants/mutants.tsv $(BUILD)/mutants $(UNITS)
+
+# CONTINUOUS INTEGRATION
+# Every check of CI in one pool. Another block joins with CI_SUITES += SUITE,
+# CI_TARGETS += TARGET and, for targets that must end before the pool starts,
+# CI_FIRST += TARGET.
+CI_SUITES  += $(TEST_SUITES) $(COVERAGE_SUITES)
+CI_TARGETS += $(addprefix lint-,$(BUILDS)) lint-options $(addprefix elab-,$(BUILDS)) \
+              $(TEST_TARGETS) $(FORMAL_TARGETS) mutants
+CI_AFTER   += $(TRAIN_CHECK) $(COVERAGE_REPORT)
+
+ci: coverage-lists
+	$(if $(strip $(CI_FIRST)),$(MAKE) --no-print-directory $(CI_FIRST))
+	$(POOL) $(CI_SUITES) $(addprefix @,$(CI_TARGETS)) $(CI_AFTER)
+
+# Job times of the last make ci, which set the order of the pool. A coverage
+# run's wait for its build is left out.
+test-times:
+	{ echo "# Generated by make test-times from the job times of the last runs of the pool: seconds, log path under the build folder"; \
+	  cat $(foreach suite,$(CI_SUITES),$(word 2,$(subst :, ,$(suite)))/results.txt) $(BUILD)/ci/results.txt \
+	  | awk -v root="$(BUILD)/" '{ seconds = $$3 + 0; file = $$4; \
+	      while ((getline line < file) > 0) if (line ~ /^waited [0-9]+ s for build /) { split(line, word, " "); seconds -= word[2] } \
+	      close(file); path = file; sub(/\.log$$/, "", path); print seconds, substr(path, length(root) + 1) }' \
+	  | sort -s -k1,1nr; } > $(POOL_TIMES)
 
 # PROTOCOL MODELS (outside CI)
 model:
@@ -236,3 +288,48 @@ test-beq-unit:
 test-beq-top: beq-cases
 	JOBS=$(JOBS) SIM_RUN="$(SIM_RUN)" SIM_RANDOM_INIT="$(BEQ_SIM_RANDOM_INIT)" \
 	  TB_FILES=rtl/beq_default.f,dv/tb/beq_tb.f TB_TOP=beq_tb bash dv/run_tests.sh dv/tests/beq_tests.list $(BEQ)/top
+
+# Deliberate test bugs, each applied to a copy of the RTL under $(BEQ)/mutants
+.PHONY: mutants-beq
+mutants-beq: beq-cases
+	MUTANT_LISTS="dv/unit/beq_units.list:- dv/tests/beq_tests.list:-" JOBS=$(JOBS) \
+	  SIM_RUN="$(SIM_RUN_ONCE) +CASES=$(abspath $(BEQ)/cases)" \
+	  bash dv/mutants/run.sh dv/mutants/beq_mutants.tsv $(BEQ)/mutants
+
+# JOINING LINT, TEST, ELAB AND CI
+# The cases are written before a pool starts, because the top-level suite and
+# the mutants read them.
+SUITE_BEQ_UNIT = dv/unit/beq_units.list:$(BEQ)/unit
+SUITE_BEQ_TOP  = dv/tests/beq_tests.list:$(BEQ)/top:rtl/beq_default.f,dv/tb/beq_tb.f:beq_tb:BEQ_SIM
+
+TEST_SUITES  += $(SUITE_BEQ_UNIT) $(SUITE_BEQ_TOP)
+TEST_TARGETS += test-beq-model check-beq-header
+CI_TARGETS   += $(addprefix lint-beq-,$(BEQ_BUILDS)) lint-beq-options $(addprefix elab-beq-,$(BEQ_BUILDS)) \
+                mutants-beq-table
+CI_FIRST     += beq-cases
+
+lint: lint-beq
+elab: elab-beq
+test: beq-cases
+
+# The mutant rows without remaking the cases, for the pool.
+.PHONY: mutants-beq-table
+mutants-beq-table:
+	MUTANT_LISTS="dv/unit/beq_units.list:- dv/tests/beq_tests.list:-" JOBS=$(JOBS) \
+	  SIM_RUN="$(SIM_RUN_ONCE) +CASES=$(abspath $(BEQ)/cases)" \
+	  bash dv/mutants/run.sh dv/mutants/beq_mutants.tsv $(BEQ)/mutants
+
+# BATAAN-EQ SYNTHESIS
+# The whole block at full size under the top-level constraints, then each unit
+# alone under the unit constraints. Every path must meet the receive clock, so
+# the target fails on a negative slack once all reports are written.
+BEQ_SYNTH_DIR   = $(BUILD)/beq_synth
+BEQ_SYNTH_UNITS = beq_ffe beq_dfe beq_mlsd beq_out beq_regs
+
+.PHONY: synth-beq
+synth-beq:
+	$(call synth_run,beq_top,rtl/beq_default.f,syn/beq_top_prelayout.sdc,$(BEQ_SYNTH_DIR))
+	$(call synth_run,$(BEQ_SYNTH_UNITS),rtl/beq_rtl.f,syn/beq_unit.sdc,$(BEQ_SYNTH_DIR)/units)
+	@awk '$$(NF-1) < 0 {print FILENAME ": " $$0; bad = 1} END {exit bad}' \
+	  $(BEQ_SYNTH_DIR)/beq_top.paths $(addprefix $(BEQ_SYNTH_DIR)/units/,$(addsuffix .paths,$(BEQ_SYNTH_UNITS))) \
+	  || { echo "negative slack at the receive clock"; exit 1; }

@@ -30,8 +30,11 @@ mkdir -p "$bin_dir" "$work"
 # COMPILE ONCE
 # The first test of a build compiles it under the lock; the others wait and reuse it.
 # A failed build leaves its log behind, so every later test fails at once.
+# The wait is logged, so that the job times of the pool leave it out.
 (
+  start=$SECONDS
   flock 9
+  [ $((SECONDS - start)) -gt 0 ] && echo "waited $((SECONDS - start)) s for build $key"
   if [ ! -x "$bin_dir/V$top" ] && [ ! -f "$bin_dir/failed" ]; then
     ${VERILATOR:-verilator} --binary --timing --assert --coverage-line --coverage-user \
       --timescale 1ps/1fs --x-initial unique --output-split-cfuncs 2000 \

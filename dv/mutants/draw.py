@@ -128,7 +128,9 @@ BEQ = {
         "rtl/beq_regs.v": "commit",
         "rtl/beq_top.v": "agree_ch07",
     },
-    "ROW_TESTS": {},
+    "ROW_TESTS": {
+        "E24": "agree_ch01/201",  # data port of the build without the MLSD
+    },
 }
 
 

@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
 import argparse
+import multiprocessing
+import os
 import shlex
 import sys
 from pathlib import Path
@@ -68,17 +70,59 @@ def word(values, key):
 
 
 class Report:
-    def __init__(self):
+    def __init__(self, echo=True):
         self.failures = []
         self.lines = []
+        self.output = []
+        self.echo = echo
 
     def fail(self, run, what):
         self.failures.append(f"{run}: {what}")
-        print(f"FAIL {run}: {what}")
+        self.write(f"FAIL {run}: {what}")
 
     def note(self, text):
         self.lines.append(text)
-        print(text)
+        self.write(text)
+
+    def write(self, text):
+        self.output.append(text)
+        if self.echo:
+            print(text)
+
+    def add(self, other):
+        self.failures += other.failures
+        self.lines += other.lines
+        for text in other.output:
+            self.write(text)
+
+
+def read_record(path):
+    """The fields of the model's record reader, parsed by NumPy.
+
+    The model reads row by row in Python, which took most of the check's time on the long records."""
+    numbers = np.loadtxt(path, dtype=np.int64, usecols=[0, 1] + list(range(5, 5 + frontend.LANES)), ndmin=2)
+    words = np.loadtxt(path, dtype=str, usecols=(2, 3, 4), ndmin=2)
+    count = len(numbers)
+    packed = np.array([int(value, 16) for value in words[:, 0]], dtype=np.int64).reshape(count, 1)
+    coefs = (packed >> (7 * np.arange(4, dtype=np.int64))) & 0x7F
+    coefs = np.where(coefs >= 64, coefs - 128, coefs)
+
+    # Hex words are MSB first: bytes reversed, bits unpacked LSB first give lane order.
+    def lane_bits(column, width):
+        digits = width // 4
+        raw = bytes.fromhex("".join(np.char.zfill(words[:, column], digits)))
+        packed_bits = np.frombuffer(raw, dtype=np.uint8).reshape(count, digits // 2)[:, ::-1]
+        return np.unpackbits(packed_bits, axis=1, bitorder="little").astype(np.int64)
+
+    dec_bits = lane_bits(1, 2 * frontend.LANES)
+    return {
+        "row": numbers[:, 0].copy(),
+        "dac": numbers[:, 1].copy(),
+        "coef": coefs,
+        "dec": dec_bits[:, 0::2] + 2 * dec_bits[:, 1::2],
+        "err": lane_bits(2, frontend.LANES),
+        "samples": numbers[:, 2:].copy(),
+    }
 
 
 def load_channel(plusargs):
@@ -111,7 +155,7 @@ def check_alignment(record, start, period, window, settle):
     return problems
 
 
-def check_eye(run, values, plusargs, report, regenerate=False, done_key="done"):
+def check_eye(run, values, plusargs, report, regenerate=False, done_key="done", mapper=map):
     n, scale, settle, mask = (int(values["eye_cfg"][0]), int(values["eye_cfg"][1]), int(values["eye_cfg"][2]),
                               int(values["eye_cfg"][3], 16))
     start = int(values["start_row"][0])
@@ -124,16 +168,16 @@ def check_eye(run, values, plusargs, report, regenerate=False, done_key="done"):
         if path is None or not (ROOT / path).exists():
             report.fail(run, f"record head {path} missing, the regeneration cannot be checked")
             return
-        record = frontend.read_record(ROOT / path)
+        record = read_record(ROOT / path)
         problems = compare_head(record, load_channel(plusargs), coef, int(values["seed"][0]))
         window = regenerated_window(load_channel(plusargs), coef, int(values["seed"][0]), start, n, scale, settle,
-                                    mask)
+                                    mask, mapper)
     else:
         path = plusargs.get("AFE_RECORD")
         if path is None or not (ROOT / path).exists():
             report.fail(run, f"symbol record {path} missing")
             return
-        record = frontend.read_record(ROOT / path)
+        record = read_record(ROOT / path)
         try:
             window = eye.replay(record, start, n, settle=settle, scale=scale, mask=mask,
                                 first_row=int(record["row"][0]))
@@ -209,17 +253,36 @@ def compare_head(record, chan, coef, seed):
     return []
 
 
+def training_symbols(symbols):
+    """Partner level indices of training frames started at symbol 0, at the given symbol indices.
+
+    The PRBS31 bits are made for the span of the indices only, and the fixed marker and trailer symbols
+    are taken from one frame of the model's own."""
+    first, last = int(symbols.min()), int(symbols.max())
+    bits = frontend.prbs31_bits(2 * (last - first + 1), 2 * first).astype(np.int64)
+    local = symbols - first
+    levels = frontend.GRAY_TO_LEVEL[2 * bits[2 * local] + bits[2 * local + 1]]
+    frame = frontend.training_levels(frontend.FRAME_WORDS).reshape(-1)
+    position = symbols % frontend.FRAME_SYMS
+    fixed = (position < eye.MARKER_SYMS) | (position >= frontend.FRAME_SYMS - eye.TRAILER_SYMS)
+    return np.where(fixed, frame[position], levels)
+
+
 def regenerated_lanes(chan, coef, seed, first_row, rows, lanes):
-    """Samples and decisions of the given lanes only, for long windows."""
-    first_word = first_row - 2                   # partner frame word of the first row
-    levels = frontend.training_levels(rows + 2, first_word=first_word - 1).reshape(-1)
-    x = 2 * levels - 3
+    """Samples and decisions of the given lanes only, for long windows.
+
+    Row r holds partner frame word r - 2. Only the symbols within the response's reach of the lanes are
+    made."""
     response = np.convolve(np.array(chan.pulse, dtype=np.int64), np.array(coef, dtype=np.int64))
     lead = chan.pulse_pre + 2
-    position = (np.arange(rows)[:, None] + 1) * frontend.LANES + lanes[None, :]
-    y = np.zeros(position.shape, dtype=np.int64)
+    taps = np.arange(len(response))
+    reach = np.unique(lanes[:, None] + lead - taps[None, :])
+    symbols = (np.arange(rows)[:, None] + first_row - 2) * frontend.LANES + reach[None, :]
+    x = 2 * training_symbols(symbols) - 3
+    column = np.searchsorted(reach, lanes[:, None] + lead - taps[None, :])
+    y = np.zeros((rows, len(lanes)), dtype=np.int64)
     for m, value in enumerate(response):
-        y += int(value) * x[position - (m - lead)]
+        y += int(value) * x[:, column[:, m]]
     index = (np.arange(rows)[:, None] + first_row - 1) * frontend.LANES + lanes[None, :]
     if chan.xtalk:
         for j, value in enumerate(chan.xtalk):
@@ -230,23 +293,39 @@ def regenerated_lanes(chan, coef, seed, first_row, rows, lanes):
     return y, frontend.slice_levels(y, np.full(rows, g0))
 
 
-def regenerated_window(chan, coef, seed, start, n, scale, settle, mask, chunk=1 << 16):
+def dwell_counts(task):
+    """Rows of each decided level in one dwell, and how many of them lie above each DAC code."""
+    chan, coef, seed, first, length, lanes, chunk = task
+    thresholds = np.arange(eye.CODE_MIN, eye.CODE_MAX + 1) * frontend.DAC_STEP
+    counts = np.zeros(4, dtype=np.int64)
+    above = np.zeros((4, len(thresholds)), dtype=np.int64)
+    for offset in range(0, length, chunk):
+        y, dec = regenerated_lanes(chan, coef, seed, first + offset, min(chunk, length - offset), lanes)
+        for level in range(4):
+            values = np.sort(y[dec == level])
+            counts[level] += len(values)
+            above[level] += len(values) - np.searchsorted(values, thresholds, side="right")
+    return counts, above
+
+
+def regenerated_window(chan, coef, seed, start, n, scale, settle, mask, mapper=map, chunk=1 << 16):
+    """Window on regenerated rows. Every dwell's rows are known before the search, so the dwells, closed-eye
+    dwells included, are counted first and in parallel through mapper."""
     lanes = np.flatnonzero(eye.lane_mask(mask))
     length = eye.dwell_cycles(n, scale)
     period = eye.dwell_period(n, scale, settle)
+    dwells = 6 * 7 + 2
+    tasks = [(chan, coef, seed, start + i * period + settle, length, lanes, chunk) for i in range(dwells)]
+    counted = list(mapper(dwell_counts, tasks))
     index = [0]
 
     def measure(which, edge, code):
-        first = start + index[0] * period + settle
+        counts, above = counted[index[0]]
         index[0] += 1
-        count = hits = 0
-        for offset in range(0, length, chunk):
-            y, dec = regenerated_lanes(chan, coef, seed, first + offset, min(chunk, length - offset), lanes)
-            above = y > code * frontend.DAC_STEP
-            cls = dec == (which + 1 if edge == "upper" else which)
-            count += int(np.count_nonzero(cls))
-            hits += int(np.count_nonzero(cls & (~above if edge == "upper" else above)))
-        return count, hits
+        level = which + 1 if edge == "upper" else which
+        count = int(counts[level])
+        hits = above[level][code - eye.CODE_MIN]
+        return count, int(count - hits if edge == "upper" else hits)
 
     return eye.run_window(measure, n)
 
@@ -389,54 +468,73 @@ def check_power(run, values, report, power):
                      f"{figures['groups']:>8} {figures['group_max']:>9} {figures['tree']:>8}")
 
 
+def check_run(run, mapper=map):
+    """Report, convergence rows and power lines of one run."""
+    report = Report(echo=False)
+    rows, power = [], []
+    prefix = run["plusargs"].get("OUT")
+    label = f"{run['test']}_{run['seed']}"
+    if prefix is None:
+        report.fail(label, "no +OUT in the list line")
+        return report, rows, power
+    values = read_results(prefix)
+    if values is None:
+        report.fail(label, f"results {prefix}.txt missing")
+        return report, rows, power
+    if int(values.get("errors", ["1"])[0]) != 0:
+        report.fail(label, "the simulation reported errors")
+    try:
+        if run["test"] == "eye_match":
+            check_eye(label, values, run["plusargs"], report)
+        elif run["test"] == "eye_edge20":
+            check_eye(label, values, run["plusargs"], report, regenerate=True, mapper=mapper)
+        elif run["test"] == "converge" and not run["builds"]:
+            check_climb(label, values, run["plusargs"], report, rows)
+        elif run["test"] == "converge":
+            reduced = []
+            check_climb(label, values, run["plusargs"], report, reduced)
+            row = reduced[0]
+            report.note(f"{label} ({' '.join(run['builds'])}): {row['channel']} final {row['model_final']} of "
+                        f"optimum {row['optimum']}, {row['windows']} windows, {row['handshakes']} handshakes, "
+                        f"{row['reason']}")
+        elif run["test"] == "partner_max":
+            check_partner_max(label, values, run["plusargs"], report)
+        elif run["test"] == "closed_start":
+            check_closed_start(label, values, run["plusargs"], report)
+        elif run["test"] == "mission_power":
+            check_power(label, values, report, power)
+    except (KeyError, IndexError, ValueError) as error:
+        report.fail(label, f"incomplete results ({error!r})")
+    return report, rows, power
+
+
 def main():
     parser = argparse.ArgumentParser(description="Compare training test results with the reference model.")
     parser.add_argument("--list", default=str(ROOT / "dv" / "tests" / "train.list"))
     parser.add_argument("--table", default=str(ROOT / "build" / "train" / "convergence.txt"))
     parser.add_argument("--table-b", default=str(ROOT / "build" / "train" / "convergence_b.txt"))
     parser.add_argument("--only", help="check only runs of this test")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS") or os.cpu_count()),
+                        help="worker processes (default JOBS, else every core)")
     args = parser.parse_args()
+
+    # RUNS IN PARALLEL
+    # The runs are checked in worker processes and reported in list order. A regenerated window is
+    # checked here, because its dwells are counted by the same workers.
+    runs = [run for run in list_runs(args.list) if not args.only or run["test"] == args.only]
+    with multiprocessing.get_context("fork").Pool(max(args.jobs, 1)) as pool:
+        pending = [None if run["test"] == "eye_edge20" else pool.apply_async(check_run, (run,)) for run in runs]
+        checked = [check_run(run, pool.imap) if job is None else None for run, job in zip(runs, pending)]
+        checked = [job.get() if job is not None else result for job, result in zip(pending, checked)]
 
     report = Report()
     tables = {"a": [], "b": []}
     power = []
-    for run in list_runs(args.list):
-        if args.only and run["test"] != args.only:
-            continue
-        prefix = run["plusargs"].get("OUT")
-        label = f"{run['test']}_{run['seed']}"
-        if prefix is None:
-            report.fail(label, "no +OUT in the list line")
-            continue
-        values = read_results(prefix)
-        if values is None:
-            report.fail(label, f"results {prefix}.txt missing")
-            continue
-        if int(values.get("errors", ["1"])[0]) != 0:
-            report.fail(label, "the simulation reported errors")
-        try:
-            if run["test"] == "eye_match":
-                check_eye(label, values, run["plusargs"], report)
-            elif run["test"] == "eye_edge20":
-                check_eye(label, values, run["plusargs"], report, regenerate=True)
-            elif run["test"] == "converge" and not run["builds"]:
-                which = "b" if "/channels_b/" in run["plusargs"].get("CHANNEL", "") else "a"
-                check_climb(label, values, run["plusargs"], report, tables[which])
-            elif run["test"] == "converge":
-                reduced = []
-                check_climb(label, values, run["plusargs"], report, reduced)
-                row = reduced[0]
-                report.note(f"{label} ({' '.join(run['builds'])}): {row['channel']} final {row['model_final']} of "
-                            f"optimum {row['optimum']}, {row['windows']} windows, {row['handshakes']} handshakes, "
-                            f"{row['reason']}")
-            elif run["test"] == "partner_max":
-                check_partner_max(label, values, run["plusargs"], report)
-            elif run["test"] == "closed_start":
-                check_closed_start(label, values, run["plusargs"], report)
-            elif run["test"] == "mission_power":
-                check_power(label, values, report, power)
-        except (KeyError, IndexError, ValueError) as error:
-            report.fail(label, f"incomplete results ({error!r})")
+    for run, (run_report, rows, run_power) in zip(runs, checked):
+        report.add(run_report)
+        which = "b" if "/channels_b/" in run["plusargs"].get("CHANNEL", "") else "a"
+        tables[which] += rows
+        power += run_power
     titles = {"a": "first channel set", "b": "second channel set, kept out of the choice of presets"}
     paths = {"a": args.table, "b": args.table_b}
     for which, table in tables.items():

@@ -1,0 +1,82 @@
+module e06_lanes (
+    input wire          clk,
+    input wire          rst_n,
+    input wire [32*9-1:0] y_data,
+    input wire          y_valid,
+    input wire [   7:0] y_level,
+    input wire [   8:0] y_isi,
+    input wire [   6:0] dac_code,
+    input wire          thr_enable
+);
+
+  // The changed check refuses only 16 lanes, so the copies are compared at
+  // 32 lanes, the smallest build that both elaborate.
+  localparam integer LANES = 32;
+
+  // FIRST CYCLE
+  // The datapath flops have no reset. Outputs are compared once the reset has
+  // been applied and four edges have passed, when both copies hold the same
+  // inputs.
+  reg [2:0] edges = 3'd0;
+  reg       reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    if (edges != 3'd4) edges <= edges + 3'd1;
+  end
+
+  reg first = 1'b1;
+
+  always @(posedge clk) first <= 1'b0;
+
+  always @* if (first) assume (!rst_n);
+
+  wire [2*LANES-1:0] gold_dec, dec;
+  wire [  LANES-1:0] gold_err, err;
+  wire [  LANES-1:0] gold_esign, esign;
+  wire               gold_valid, valid;
+
+  beq_dfe_gold #(
+      .LANES(LANES)
+  ) u_gold (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .y_data    (y_data),
+      .y_valid   (y_valid),
+      .y_level   (y_level),
+      .y_isi     (y_isi),
+      .dac_code  (dac_code),
+      .thr_enable(thr_enable),
+      .dfe_dec   (gold_dec),
+      .dfe_err   (gold_err),
+      .dfe_esign (gold_esign),
+      .dfe_valid (gold_valid)
+  );
+
+  beq_dfe #(
+      .LANES(LANES)
+  ) u_changed (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .y_data    (y_data),
+      .y_valid   (y_valid),
+      .y_level   (y_level),
+      .y_isi     (y_isi),
+      .dac_code  (dac_code),
+      .thr_enable(thr_enable),
+      .dfe_dec   (dec),
+      .dfe_err   (err),
+      .dfe_esign (esign),
+      .dfe_valid (valid)
+  );
+
+  always @* begin
+    if (reset_seen && edges == 3'd4) begin
+      assert (dec == gold_dec);
+      assert (err == gold_err);
+      assert (esign == gold_esign);
+      assert (valid == gold_valid);
+    end
+  end
+
+endmodule

@@ -1,0 +1,45 @@
+module e10_sign (
+    input wire [8:0] sample,
+    input wire [7:0] level,
+    input wire [8:0] isi
+);
+
+  // TARGETS
+  // Targets reach a step only through target_q of the MLSD, which loads
+  // a*L + b*P at every edge of the gated clock, with a = -3 or -1 and
+  // b = -3 to 3 for the eight stored transitions. They are formed here from
+  // any level and ISI term in the same way, so every magnitude is at most
+  // 3*255 + 3*256. A target flop not loaded since power-up is not covered.
+  wire signed [11:0] level_wide = {4'd0, level};
+  wire signed [11:0] isi_wide = {{3{isi[8]}}, isi};
+  wire [95:0] target;
+
+  genvar next;
+  genvar previous;
+  generate
+    for (next = 0; next < 2; next = next + 1) begin : g_next
+      for (previous = 0; previous < 4; previous = previous + 1) begin : g_previous
+        assign target[(next*4+previous)*12+:12] =
+            (2 * next - 3) * level_wide + (2 * previous - 3) * isi_wide;
+      end
+    end
+  endgenerate
+
+  // GOLD AND CHANGED DISTANCES
+  wire [95:0] gold_distance, distance;
+
+  beq_mlsd_branch_gold u_gold (
+      .sample  (sample),
+      .target  (target),
+      .distance(gold_distance)
+  );
+
+  beq_mlsd_branch u_changed (
+      .sample  (sample),
+      .target  (target),
+      .distance(distance)
+  );
+
+  always @* assert (distance == gold_distance);
+
+endmodule
