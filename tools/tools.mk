@@ -16,7 +16,11 @@ define elab_lint_top
 endef
 
 # Test runner template; dv/run_tests.sh fills {files}, {top}, {seed} and {work}.
-SIM_RUN = $(POPPY) sim {files} --top {top} --seed {seed}
+# Tests of one bench share its compiled image through the cache, which is keyed
+# by the sources and options. Mutant copies compile once each and skip it.
+SIM_CACHE    = $(abspath $(BUILD))/sim_cache
+SIM_RUN_ONCE = $(POPPY) sim {files} --top {top} --seed {seed}
+SIM_RUN      = $(SIM_RUN_ONCE) --cache $(SIM_CACHE)
 
 # Synthesis at the slow corner with the RVT cells of ASAP7. The platform's
 # fake flip-flop libraries are left out.
