@@ -37,14 +37,8 @@ Open design issues
 Missed targets
 --------------
 
-- CI aims at half an hour. Run as one pool by ``make ci``, the Bataan-LT
-  checks took 17 minutes on the 8-core machine while other work shared it,
-  against 52 minutes suite after suite that day (35 minutes on the machine
-  alone). The Bataan-EQ suites are not yet in
-  the pool, so the time of the whole repository has not been measured. The
-  edge search at n = 20 (one simulation of 10.5 to 14 minutes) and the
-  coverage builds of the link bench (8 to 9 minutes each) are the longest
-  jobs.
+No target of Bataan-LT is missed. The misses of Bataan-EQ are listed under
+Bataan-EQ below.
 
 Checks not yet run
 ------------------

@@ -87,9 +87,11 @@ default build's recovery runs reach.
 Run time
 --------
 
-In the CI run of ``.ci/run`` on the 8-core machine, ``make coverage`` took
-12.5 minutes: 3 minutes for the 13 builds, made together, and 9.5 minutes
-for the 99 runs, eight at a time.
+CI runs the 13 coverage builds and the 99 runs as jobs of its one pool,
+beside the other checks, so coverage has no run time of its own there. In the
+last run of ``.ci/run`` on the 8-core machine, the longest build took
+6.9 minutes, most of it in the C++ compile of the link bench's test program,
+and the whole pool 17.4 minutes.
 
 Cover points
 ------------
