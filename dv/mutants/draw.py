@@ -463,7 +463,7 @@ def git_lines(*args):
 
 def drawn_version(row):
     added = git_lines("log", "--reverse", "--format=%H", "-G", "^" + row["id"] + "\t", "--",
-                      "dv/mutants/mutants.tsv")
+                      os.path.relpath(TABLE, ROOT))
     if not added:
         return None
     number = int(row["line"])
