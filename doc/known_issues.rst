@@ -17,7 +17,7 @@ Open design issues
   it held lock. That setting is then left out for the rest of the training
   (design review R4-7).
 - Layout (``make pnr``) adds 152 hold buffers, against 4,390 before the port
-  budget of ``doc/interface.rst`` ("Port timing"), and the block has 17,488
+  budget of the interface specification (Port timing), and the block has 17,488
   cells instead of 21,732. Port delays of 0 took the flops outside the block
   as clocked by the ideal edge, while the registers behind the ports see the
   clock 60 to 180 ps later through the tree; the budget puts those flops
