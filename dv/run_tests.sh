@@ -169,10 +169,14 @@ sort -t $'\t' -k1,1nr -s "$queue" | xargs -P "$jobs" -d '\n' -I{} bash -c 'run_j
 
 # SUMMARY
 status=0
+total_passed=0
+total_failed=0
 for out in "${outs[@]}"; do
   passed=$(grep -c '^pass' "$out/results.txt")
   failed=$(grep -c '^fail' "$out/results.txt")
   known=$(grep -c '^xfail' "$out/results.txt")
+  total_passed=$((total_passed + passed))
+  total_failed=$((total_failed + failed))
   line="$out: $passed passed, $failed failed"
   [ "$known" -gt 0 ] && line+=", $known known failures (doc/known_issues.rst)"
   echo "$line"
@@ -184,5 +188,8 @@ if [ -f "$queue.targets" ]; then
   failed=$(grep -c '^fail' "$queue.kept")
   echo "$POOL_OUT: $passed targets passed, $failed failed"
   [ "$failed" -eq 0 ] && [ "$passed" -eq "$(wc -l < "$queue.targets")" ] || status=1
+  total_passed=$((total_passed + passed))
+  total_failed=$((total_failed + failed))
 fi
+[ "${#outs[@]}" -gt 1 ] || [ -f "$queue.targets" ] && echo "total: $total_passed passed, $total_failed failed"
 exit $status
