@@ -292,9 +292,7 @@ test-beq-top: beq-cases
 # Deliberate test bugs, each applied to a copy of the RTL under $(BEQ)/mutants
 .PHONY: mutants-beq
 mutants-beq: beq-cases
-	MUTANT_LISTS="dv/unit/beq_units.list:- dv/tests/beq_tests.list:-" JOBS=$(JOBS) \
-	  SIM_RUN="$(SIM_RUN_ONCE) +CASES=$(abspath $(BEQ)/cases)" \
-	  bash dv/mutants/run.sh dv/mutants/beq_mutants.tsv $(BEQ)/mutants
+	$(MAKE) --no-print-directory mutants-beq-table
 
 # JOINING LINT, TEST, ELAB AND CI
 # The cases are written before a pool starts, because the top-level suite and
