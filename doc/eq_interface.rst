@@ -34,7 +34,8 @@ port                 dir  width        description
 ``pcs_dec``          out  2·LANES      data port decisions, same packing as
                                        ``dfe_dec``
 ``pcs_valid``        out  1            the data port carries a valid word
-``adapt_freeze``     in   1            adaptation freeze level (no effect yet)
+``adapt_freeze``     in   1            adaptation freeze level, sampled with the
+                                       word (see Adaptation)
 ``psel``             in   1            APB3
 ``penable``          in   1            APB3
 ``pwrite``           in   1            APB3
@@ -43,7 +44,8 @@ port                 dir  width        description
 ``prdata``           out  32           APB3
 ``pready``           out  1            APB3, low while the block is in reset
 ``pslverr``          out  1            APB3
-``irq``              out  1            interrupt, level (held 0 in this version)
+``irq``              out  1            interrupt, level, registered (see
+                                       Interrupts)
 ===================  ===  ===========  =============================================
 
 Every output is registered. Level index ``i`` stands for the amplitude
@@ -64,6 +66,7 @@ result of word ``n``                   registered at edge  latency
 DFE port                               ``n + 9``           9
 data port, DFE mode                    ``n + 10``          10
 data port, MLSD mode                   ``n + 42``          42
+adaptation update                      ``n + 11``          11
 =====================================  ==================  =======
 
 The valid outputs carry ``adc_valid`` of the word through the same delay,
@@ -85,11 +88,29 @@ and travels with it, so the FFE computes word ``n`` with its taps, the DFE
 slices it with thresholds from its ``L`` and ``h1``, and every MLSD window
 of word ``n`` uses its ``L`` and ``h1``. A set never changes inside a word.
 
+The active registers change only at set boundaries, each at one edge ``b``,
+and the first word that uses the new set is word ``b + 1``. There are three
+kinds, and one edge can be more than one of them:
+
+- an adaptation boundary, formed by the adaptation (see Adaptation);
+- a commit: the edge of an APB write of 1 to COMMIT[0];
+- a coefficient reset: the edge of an APB write of 1 to COMMIT[1].
+
 Software writes coefficients into shadow registers (TAP, LEVEL and H1) and
-then writes 1 to COMMIT. The commit loads every coefficient written since the
-last commit into the active set at the edge of the COMMIT access, so the
-first word that uses it is the word sampled at the next edge. Coefficients
-not written since the last commit keep their active values.
+then commits. At the commit edge every coefficient written since the last
+commit loads its shadow into its active register and into its adaptation
+integrator (with a zero fraction), together, and its written flag clears.
+Coefficients not written keep their active values and integrators, or take
+those of an adaptation boundary at the same edge. A committed coefficient
+wins over an adaptation update or boundary of the same coefficient at the
+same edge: the update of that coefficient at that edge is discarded.
+
+A coefficient reset loads every coefficient's reset value into its active
+register, its integrator and its shadow, clears every written flag, restarts
+the fast gear and clears the set counter (see Adaptation). It wins over a
+commit in the same write and over an adaptation update at the same edge.
+
+Coefficients reset when the block resets; the formats are:
 
 ========  ==============  ======  ==================  ===========
 name      format          LSB     range               reset value
@@ -99,6 +120,10 @@ tap       8-bit signed    1/64    -2 to 127/64        main 64,
 ``L``     8-bit unsigned  y LSB   0 to 255            32
 ``h1``    8-bit signed    1/128   -1 to 127/128       0
 ========  ==============  ======  ==================  ===========
+
+Registers and flags name a coefficient by its index ``c``: ``c = j + 2`` for
+the tap ``c(j)`` (0 to 10, 2 is the main tap), 11 for ``L`` and 12 for
+``h1``. Bits of taps that the build does not have read 0 and ignore writes.
 
 FFE
 ---
@@ -212,6 +237,169 @@ switch is in progress. A write of MODE at edge ``c`` thus starts a switch at
 The DFE port is never interrupted by a mode change. A build without the
 MLSD refuses a write of MODE = 1 with PSLVERR and keeps the register at 0.
 
+Adaptation
+----------
+
+The adaptation is sign-sign LMS. It adapts every tap except the main tap,
+which only software sets, and ``L`` and ``h1``: these are the adapted
+coefficients. It runs on one lane in 16 of every word.
+
+*Adaptation words.* Word ``n`` is an adaptation word when, at edge ``n``,
+``adc_valid`` is 1, ``adapt_freeze`` is 0 (both sampled at that edge) and
+ADAPT_CTRL.EN is 1 (as seen by logic at that edge, so a write at edge ``c``
+applies from word ``c + 1``). Nothing else of the adaptation depends on
+``adc_valid`` or ``adapt_freeze``: an adaptation word already sampled is
+updated even if the freeze rises after it.
+
+*Sampled lanes.* ``V(n)`` is the number of valid words sampled since reset
+before word ``n``, and the phase of word ``n`` is ``φ(n) = V(n) mod 16``.
+The sampled lanes of word ``n`` are ``l = 16i + φ(n)`` for ``i = 0`` to
+``LANES/16 - 1``. The phase rotates whether or not the adaptation runs, and
+the monitors use the same lanes.
+
+*Signs.* For a sampled symbol ``k`` of word ``n``, with the DFE's decisions
+and error sign for it:
+
+- ``se = -1`` if the error sign of ``k`` is 1 (``z(k) - L·a(k) < 0``), else
+  ``+1``;
+- ``sa0 = -1`` if ``d(k)`` is 0 or 1, else ``+1``; ``sa1`` is the same for
+  ``d(k-1)``, the DFE's own previous decision (for lane 0 the decision that
+  the DFE used for it, see Target and DFE);
+- ``sx(j) = -1`` if ``x(k - j) < 0``, else ``+1`` (``x`` as in the FFE, zero in
+  an invalid word and before the first word after reset).
+
+The update count of each adapted coefficient over the sampled lanes of the
+word is
+
+- tap ``c(j)``, ``j ≠ 0``: ``u = sum of -se·sx(j)``
+- ``L``: ``u = sum of se·sa0``
+- ``h1``: ``u = sum of se·sa1``
+
+so ``|u| <= LANES/16``.
+
+*Integrators.* Every adapted coefficient has an integrator ``I`` with
+``F = 15`` fraction bits below the coefficient's LSB; the coefficient it
+stands for is ``floor(I / 2^F)``. At the update edge ``n + 11`` of an
+adaptation word, every adapted coefficient whose bit in ADAPT_MASK is 0
+takes
+
+``I' = I + u·2^(F - mu)``
+
+where ``mu`` is the gear's step shift (0 to 15). ``I'`` is then clamped to
+the coefficient's limits ``lo`` and ``hi`` (its LIMIT register): above
+``hi·2^F + 2^F - 1`` it becomes that value, then below ``lo·2^F`` it becomes
+``lo·2^F``, so the lower limit wins where the two cross. A clamp sets the
+coefficient's bit of LIMIT_FLAGS. Masked coefficients keep ``I``. The mask,
+the limits, U and the gear registers are those seen by logic at the update
+edge. Limits do not apply to commits: a committed value outside them stands
+until the coefficient's next update clamps it.
+
+*Set boundaries.* A set counter counts adaptation words at their update
+edges. The update edge of an adaptation word is an adaptation boundary when
+the count before it plus one is at least ``U = 2^ADAPT_CTRL.U_LOG2``; the
+counter then returns to 0, and otherwise adds one. At an adaptation boundary
+every adapted coefficient, masked or not, loads ``floor(I'/2^F)`` into its
+active register, unless a commit or coefficient reset at that edge loads it.
+
+*Gears.* A fast-set counter counts adaptation boundaries up to FAST_SETS.
+While it is below ADAPT_GEAR.FAST_SETS the step shift is ADAPT_GEAR.MU_FAST
+(fast gear), and then ADAPT_GEAR.MU_SLOW (slow gear). Reset, a coefficient
+reset and any write of ADAPT_GEAR set the counter to 0 at their edge, over a
+boundary at the same edge.
+
+Adaptation results are not exact copies of an ideal LMS: the model of the
+block replays these rules, and a change of any of them is a change of this
+specification.
+
+Monitors
+--------
+
+The monitors measure the sampled lanes of the adaptation: the mean-squared
+error estimate, the DFE/MLSD disagreement and the settled flag.
+
+*Windows.* MON_CTRL.EN starts the monitor. At edge ``n + 10`` the monitor
+takes word ``n``: if EN is 0 (as seen by logic at that edge) its word count
+returns to 0; otherwise a valid word takes the position ``q`` = count mod
+``2^P`` and the count adds one, where ``W`` = MON_CTRL.WIN_LOG2 and ``P`` is
+the larger of W and MON_CTRL.PERIOD_LOG2. A valid word with ``q < 2^W`` is a
+window word, and the one with ``q = 2^W - 1`` is the last of its window. A
+window whose EN falls before its last word gives no result. With
+PERIOD_LOG2 at or below WIN_LOG2 the windows follow each other.
+
+*Error.* For each sampled lane of a window word,
+``e = y(k) - P·a(k-1) - L·a(k)`` with the word's ``L`` and ``P`` and the DFE's
+decisions (the same value as the DFE's ``z(k) - L·a(k)``). ``|e|`` is
+saturated at 255 and squared (16 bits). MSE is the sum of the squares over
+the window, saturated at ``2^32 - 1``; it loads at edge ``n + 12`` for the
+window's last word ``n``, and MON_STATUS.WINDOWS adds one at the same edge.
+If the sum is above MSE_THR, IRQ_STATUS.MSE is set at edge ``n + 13``. The
+mean-squared error per sample is MSE divided by ``2^W·LANES/16``.
+
+*Disagreement.* The data port registers word ``n`` at edge ``n + 42`` when
+it carries the MLSD path. For every window word that the data port carries
+with its valid high from the MLSD path, every sampled lane whose data port
+decision differs from the DFE decision adds one. DISAGREE loads the count of
+a window at edge ``n + 44`` for its last word ``n``. Window words that the
+data port does not carry from the MLSD path (DFE mode, a switch, a dropped
+word) add nothing.
+
+*Settled.* Reference values of the adapted coefficients are kept. At edge
+``b + 1`` after an adaptation boundary ``b``, if every adapted coefficient's
+active value is within 1 of its reference, a settle count adds one
+(saturating at 65,535) and the settled flag is set if the count after it is
+at least SETTLE_CTRL.SETS; otherwise the references load the active values,
+the count returns to 0 and the flag clears. At edge ``b + 1`` after a commit
+or coefficient reset ``b`` the references load the active values, the count
+returns to 0 and the flag clears, over an adaptation boundary at ``b``. The
+flag reads in ADAPT_STATUS.SETTLED; its rise sets IRQ_STATUS.SETTLED one edge
+later.
+
+Interrupts
+----------
+
+IRQ_STATUS has three sticky bits, each set by its event and cleared by a
+write of 1 to it; an event at the edge of the clearing write wins:
+
+- SETTLED, at the edge after the settled flag rises;
+- LIMIT, at edge ``n + 12`` when the update of word ``n`` clamped any
+  coefficient; LIMIT_FLAGS sets the coefficient's bit at the same edge;
+- MSE, at edge ``n + 13`` when the window ending with word ``n`` summed
+  above MSE_THR.
+
+``irq`` is registered: after edge ``m + 1`` it is 1 when any bit of
+IRQ_STATUS and IRQ_ENABLE is 1 in both after edge ``m``.
+
+Clock gating
+------------
+
+The register groups below load only under their enables, through the clock
+gate wrapper (``test_en`` holds every gate open) or as register enables.
+Each group's enable is visible at the top level under the net name given,
+for the testbench's power counts:
+
+=========================  ====================  ==========================================
+group                      net in ``beq_top``    loads only
+=========================  ====================  ==========================================
+MLSD                       ``beq_gate_mlsd``     while the mode in use is MLSD, from the
+                                                 start of a switch to it to the start of a
+                                                 switch away
+adaptation update path     ``beq_gate_adapt``    for adaptation words between their sampling
+                                                 and update edges, at a commit or
+                                                 coefficient reset edge
+monitors                   ``beq_gate_mon``      for window words between their monitor and
+                                                 result edges, and at settle edges
+threshold compare          ``beq_gate_thr``      while CTRL.THR_EN is 1, and at the edges
+                                                 that clear the error bits after it falls
+=========================  ====================  ==========================================
+
+The targets: ``beq_gate_mlsd`` is 0 in every cycle in DFE mode outside a
+switch, and ``beq_gate_adapt`` is 0 in every cycle from 12 edges after the
+last adaptation word, while no commit or coefficient reset is written.
+
+For the coefficient checks the testbench reads the active set at the FFE's
+input under the nets ``beq_coef_taps``, ``beq_coef_level`` and
+``beq_coef_h1`` of ``beq_top`` (packed as the TAP, LEVEL and H1 fields).
+
 Registers
 ---------
 
@@ -221,31 +409,60 @@ is 1 for an access to an unmapped offset (a read returns 0 and a write does
 nothing), for a write to a read-only register (which does nothing) and for a
 refused write as given above. A write takes effect at the edge of its access
 phase, and logic that reads the register sees the new value from the next
-cycle. Unlisted bits read 0. Taps that the build does not have read 0 and
-ignore writes without an error.
+cycle. Unlisted bits read 0. Taps that the build does not have, their
+LIMIT words and their bits of ADAPT_MASK and LIMIT_FLAGS read 0 and ignore
+writes without an error. A W1C bit clears where a write has a 1 and keeps its
+value where the write has a 0.
 
-======  ==========  ====  ====================================================
-offset  name        type  fields (reset value)
-======  ==========  ====  ====================================================
-0x000   ID          RO    0x42455101: [31:8] "BEQ", [7:4] major version (0),
-                          [3:0] minor version (1)
-0x004   BUILD       RO    [7:0] LANES, [11:8] FFE_POST, [12] MLSD built,
-                          [19:16] FFE taps (FFE_POST + 3)
-0x008   CTRL        RW    [0] THR_EN (1)
-0x00C   MODE        RW    [0] MODE, 1 MLSD, 0 DFE (1 where the MLSD is built)
-0x010   STATUS      RO    [0] mode in use, [1] switch in progress
-0x014   DROP_COUNT  RW    [31:0] dropped valid words, saturating. A write sets
-                          it to 0, and a word dropped at the edge of the write
-                          is counted after it.
-0x020   COMMIT      WO    [0] write 1 to commit the written coefficients,
-                          reads 0
-0x040   TAP0..10    RW    one word per tap at 0x040 + 4j for ``c(j - 2)``:
-                          [7:0] shadow on write, active value on read,
-                          sign-extended to 32 bits
-0x070   LEVEL       RW    [7:0] ``L``, shadow on write, active on read
-0x074   H1          RW    [7:0] ``h1``, shadow on write, active on read,
-                          sign-extended
-======  ==========  ====  ====================================================
+======  ============  ====  ====================================================
+offset  name          type  fields (reset value)
+======  ============  ====  ====================================================
+0x000   ID            RO    0x42455102: [31:8] "BEQ", [7:4] major version (0),
+                            [3:0] minor version (2)
+0x004   BUILD         RO    [7:0] LANES, [11:8] FFE_POST, [12] MLSD built,
+                            [19:16] FFE taps (FFE_POST + 3)
+0x008   CTRL          RW    [0] THR_EN (1)
+0x00C   MODE          RW    [0] MODE, 1 MLSD, 0 DFE (1 where the MLSD is built)
+0x010   STATUS        RO    [0] mode in use, [1] switch in progress
+0x014   DROP_COUNT    RW    [31:0] dropped valid words, saturating. A write sets
+                            it to 0, and a word dropped at the edge of the write
+                            is counted after it.
+0x020   COMMIT        WO    [0] write 1 to commit the written coefficients,
+                            [1] write 1 to reset every coefficient (see
+                            Coefficient set); reads 0
+0x024   ADAPT_CTRL    RW    [0] EN adaptation enable (0), [6:4] U_LOG2, a set
+                            every ``2^U_LOG2`` adaptation words (0)
+0x028   ADAPT_GEAR    RW    [3:0] MU_FAST (4), [7:4] MU_SLOW (8), [31:16]
+                            FAST_SETS (2048); a write restarts the fast gear
+0x02C   ADAPT_MASK    RW    [12:0] one bit a coefficient index, 1 holds the
+                            coefficient's integrator (0); bit 2 (the main tap)
+                            reads 0
+0x030   ADAPT_STATUS  RO    [0] ADAPTING, EN is 1 and ``adapt_freeze`` sampled
+                            0 at the last edge, [1] SLOW gear, [2] SETTLED
+0x034   LIMIT_FLAGS   W1C   [12:0] one bit a coefficient index, set when an
+                            update of the coefficient was clamped (0)
+0x038   SETTLE_CTRL   RW    [15:0] SETS, boundaries without a move of more
+                            than 1 before the flag sets (64)
+0x03C   MON_CTRL      RW    [0] EN monitor enable (0), [11:8] WIN_LOG2 (10),
+                            [15:12] PERIOD_LOG2 (10)
+0x040   TAP0..10      RW    one word per tap at 0x040 + 4j for ``c(j - 2)``:
+                            [7:0] shadow on write, active value on read,
+                            sign-extended to 32 bits
+0x070   LEVEL         RW    [7:0] ``L``, shadow on write, active on read
+0x074   H1            RW    [7:0] ``h1``, shadow on write, active on read,
+                            sign-extended
+0x078   IRQ_STATUS    W1C   [0] SETTLED, [1] LIMIT, [2] MSE (0)
+0x07C   IRQ_ENABLE    RW    [2:0] one bit each IRQ_STATUS bit (0)
+0x080   MSE           RO    [31:0] sum of squared errors of the last window (0)
+0x084   DISAGREE      RO    [31:0] DFE/MLSD disagreements of the last window
+                            (0)
+0x088   MSE_THR       RW    [31:0] threshold of IRQ_STATUS.MSE (0xFFFFFFFF)
+0x08C   MON_STATUS    RO    [15:0] WINDOWS, windows completed, wrapping (0)
+0x0C0   LIMIT0..12    RW    one word a coefficient index at 0x0C0 + 4c: [7:0]
+                            lower limit, [15:8] upper limit, signed for taps
+                            and ``h1`` (0x7F80), unsigned for ``L`` (0xFF00);
+                            the main tap's word reads 0 and ignores writes
+======  ============  ====  ====================================================
 
 A read of a coefficient register returns the active value, so a written value
 reads back only after its commit.
@@ -259,7 +476,10 @@ second rising edge after ``rx_rst_n`` rises. While in reset, PREADY is 0, no
 APB access completes, ``adc_data`` is not sampled and every valid output is
 0. After reset every register holds its reset value, the coefficient set is
 the reset set, the mode in use is the MODE reset value, the FFE history holds
-zero samples and the DFE's previous decision is level index 0. The first word
+zero samples and the DFE's previous decision is level index 0. The
+integrators hold the reset set with zero fractions, the set, fast-set,
+settle and monitor counts are 0, the settle references are the reset set
+and ``V`` starts at 0 with the first word after reset. The first word
 after reset can be sampled, and the first APB access can complete, at the
 first edge after the block leaves reset.
 
@@ -300,4 +520,16 @@ stage                                      the old enable, from ``c + 2``
                                            low on the port
 reset during an APB access                 the access does not complete,
                                            PREADY is 0 from the reset edge
+commit and adaptation boundary at one      committed coefficients load their
+edge                                       shadows, the others the boundary's
+                                           values
+commit and update of the same              the commit wins, the update of
+coefficient at one edge                    that coefficient is lost
+COMMIT write with both bits 1              the coefficient reset wins
+ADAPT_GEAR write and a fast-gear           the fast-set count is 0 after the
+boundary at one edge                       edge
+``adapt_freeze`` rising after an           the word already sampled is still
+adaptation word is sampled                 updated at its update edge
+MON_CTRL.EN falling inside a window        the window gives no result
+W1C write and a setting event at one edge  the bit is 1 after the edge
 =========================================  =================================

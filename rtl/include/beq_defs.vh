@@ -50,6 +50,33 @@ localparam integer BEQ_LAT_DATA_MLSD = BEQ_LAT_MLSD + 1;
 localparam integer BEQ_LAT_GAP    = BEQ_LAT_DATA_MLSD - BEQ_LAT_DATA_DFE;
 localparam integer BEQ_SWITCH_FILL = 15;      // MLSD clock on before a switch to it
 
+// COEFFICIENT INDEX: c = j + 2 for tap c(j), then L and h1
+localparam integer BEQ_COEF_L     = BEQ_MAX_TAPS;
+localparam integer BEQ_COEF_H1    = BEQ_MAX_TAPS + 1;
+localparam integer BEQ_COEFS      = BEQ_MAX_TAPS + 2;
+
+// SAMPLED LANES, ONE IN 16 OF EVERY WORD
+localparam integer BEQ_SAMPLE_STRIDE = 16;
+localparam integer BEQ_PHASE_W    = 4;        // phase = valid words since reset, mod 16
+
+// ADAPTATION
+localparam integer BEQ_ADAPT_FRAC = 15;       // integrator bits below the coefficient LSB
+localparam integer BEQ_MU_W       = 4;        // gear step shift, 0 to 15
+localparam integer BEQ_U_LOG2_W   = 3;        // a set every 2^U_LOG2 adaptation words
+localparam integer BEQ_FAST_W     = 16;       // fast-gear sets
+localparam integer BEQ_LAT_UPDATE = 11;       // update edge of an adaptation word
+
+// MONITORS
+localparam integer BEQ_ERR_SAT    = 255;      // |e| saturates here before the square
+localparam integer BEQ_ERR_SQ_W   = 16;
+localparam integer BEQ_MSE_W      = 32;       // window sum, saturating
+localparam integer BEQ_WIN_W      = 4;        // WIN_LOG2 and PERIOD_LOG2
+localparam integer BEQ_SETTLE_W   = 16;
+localparam integer BEQ_WINDOWS_W  = 16;
+localparam integer BEQ_LAT_MON    = 10;       // monitor takes the word
+localparam integer BEQ_LAT_MSE    = 12;       // MSE loads after the window's last word
+localparam integer BEQ_LAT_DISAGREE = BEQ_LAT_DATA_MLSD + 2;
+
 // MODES
 localparam BEQ_MODE_DFE  = 1'b0;
 localparam BEQ_MODE_MLSD = 1'b1;
