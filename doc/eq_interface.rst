@@ -93,7 +93,9 @@ and the first word that uses the new set is word ``b + 1``. There are three
 kinds, and one edge can be more than one of them:
 
 - an adaptation boundary, formed by the adaptation (see Adaptation);
-- a commit: the edge of an APB write of 1 to COMMIT[0];
+- a commit: the edge of an APB write of 1 to COMMIT[0] while at least one
+  coefficient has been written since the last commit (a commit with nothing
+  written changes nothing);
 - a coefficient reset: the edge of an APB write of 1 to COMMIT[1].
 
 Software writes coefficients into shadow registers (TAP, LEVEL and H1) and
@@ -289,9 +291,9 @@ where ``mu`` is the gear's step shift (0 to 15). ``I'`` is then clamped to
 the coefficient's limits ``lo`` and ``hi`` (its LIMIT register): above
 ``hi·2^F + 2^F - 1`` it becomes that value, then below ``lo·2^F`` it becomes
 ``lo·2^F``, so the lower limit wins where the two cross. A clamp sets the
-coefficient's bit of LIMIT_FLAGS. Masked coefficients keep ``I``. The mask,
-the limits, U and the gear registers are those seen by logic at the update
-edge. Limits do not apply to commits: a committed value outside them stands
+coefficient's bit of LIMIT_FLAGS, except where a commit or coefficient
+reset at that edge discards the update. Masked coefficients keep ``I``. The
+mask, the limits and U are those seen by logic at the update edge. Limits do not apply to commits: a committed value outside them stands
 until the coefficient's next update clamps it.
 
 *Set boundaries.* A set counter counts adaptation words at their update
@@ -302,10 +304,13 @@ every adapted coefficient, masked or not, loads ``floor(I'/2^F)`` into its
 active register, unless a commit or coefficient reset at that edge loads it.
 
 *Gears.* A fast-set counter counts adaptation boundaries up to FAST_SETS.
-While it is below ADAPT_GEAR.FAST_SETS the step shift is ADAPT_GEAR.MU_FAST
-(fast gear), and then ADAPT_GEAR.MU_SLOW (slow gear). Reset, a coefficient
-reset and any write of ADAPT_GEAR set the counter to 0 at their edge, over a
-boundary at the same edge.
+The step shift of the update of word ``n`` is fixed at edge ``n + 10``, one
+edge ahead of the update: it is ADAPT_GEAR.MU_FAST (fast gear) if the
+fast-set count after edge ``n + 10`` is below ADAPT_GEAR.FAST_SETS, else
+ADAPT_GEAR.MU_SLOW (slow gear), with the ADAPT_GEAR fields seen by logic at
+edge ``n + 10``. Reset, a coefficient reset and any write of ADAPT_GEAR set
+the counter to 0 at their edge, over a boundary at the same edge. The step is
+fixed early because the shift, the add and the clamp fill the update cycle.
 
 Adaptation results are not exact copies of an ideal LMS: the model of the
 block replays these rules, and a change of any of them is a change of this
@@ -324,15 +329,19 @@ returns to 0; otherwise a valid word takes the position ``q`` = count mod
 the larger of W and MON_CTRL.PERIOD_LOG2. A valid word with ``q < 2^W`` is a
 window word, and the one with ``q = 2^W - 1`` is the last of its window. A
 window whose EN falls before its last word gives no result. With
-PERIOD_LOG2 at or below WIN_LOG2 the windows follow each other.
+PERIOD_LOG2 at or below WIN_LOG2 the windows follow each other. WIN_LOG2 and
+PERIOD_LOG2 are those seen by logic at edge ``n + 10``, and software changes
+them only while EN is 0.
 
 *Error.* For each sampled lane of a window word,
 ``e = y(k) - P·a(k-1) - L·a(k)`` with the word's ``L`` and ``P`` and the DFE's
 decisions (the same value as the DFE's ``z(k) - L·a(k)``). ``|e|`` is
 saturated at 255 and squared (16 bits). MSE is the sum of the squares over
-the window, saturated at ``2^32 - 1``; it loads at edge ``n + 12`` for the
+the window (the window words from the last word with ``q = 0`` up to word
+``n``), saturated at ``2^32 - 1``; it loads at edge ``n + 12`` for the
 window's last word ``n``, and MON_STATUS.WINDOWS adds one at the same edge.
-If the sum is above MSE_THR, IRQ_STATUS.MSE is set at edge ``n + 13``. The
+If the sum is above MSE_THR as seen by logic at edge ``n + 12``,
+IRQ_STATUS.MSE is set at edge ``n + 13``. The
 mean-squared error per sample is MSE divided by ``2^W·LANES/16``.
 
 *Disagreement.* The data port registers word ``n`` at edge ``n + 42`` when
@@ -345,14 +354,15 @@ word) add nothing.
 
 *Settled.* Reference values of the adapted coefficients are kept. At edge
 ``b + 1`` after an adaptation boundary ``b``, if every adapted coefficient's
-active value is within 1 of its reference, a settle count adds one
+active value is within 1 of its reference, both read in the coefficient's own
+format (``L`` unsigned, taps and ``h1`` signed), a settle count adds one
 (saturating at 65,535) and the settled flag is set if the count after it is
-at least SETTLE_CTRL.SETS; otherwise the references load the active values,
-the count returns to 0 and the flag clears. At edge ``b + 1`` after a commit
-or coefficient reset ``b`` the references load the active values, the count
-returns to 0 and the flag clears, over an adaptation boundary at ``b``. The
-flag reads in ADAPT_STATUS.SETTLED; its rise sets IRQ_STATUS.SETTLED one edge
-later.
+at least SETTLE_CTRL.SETS (it keeps its value if not). If any coefficient is
+further away, the references load the active values, the count returns to 0
+and the flag clears. At edge ``b + 1`` after a commit or coefficient reset
+``b`` the references load the active values, the count returns to 0 and the
+flag clears, over an adaptation boundary at ``b``. The flag reads in
+ADAPT_STATUS.SETTLED, and its rise sets IRQ_STATUS.SETTLED one edge later.
 
 Interrupts
 ----------
@@ -385,7 +395,10 @@ MLSD                       ``beq_gate_mlsd``     while the mode in use is MLSD, 
                                                  switch away
 adaptation update path     ``beq_gate_adapt``    for adaptation words between their sampling
                                                  and update edges, at a commit or
-                                                 coefficient reset edge
+                                                 coefficient reset edge (the valid-word
+                                                 phase, the previous word's last sample
+                                                 signs and the status and event flops load
+                                                 outside the group)
 monitors                   ``beq_gate_mon``      for window words between their monitor and
                                                  result edges, and at settle edges
 threshold compare          ``beq_gate_thr``      while CTRL.THR_EN is 1, and at the edges
