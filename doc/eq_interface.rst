@@ -218,7 +218,8 @@ Modes
 -----
 
 The MODE register selects the data port's source: DFE (0) or MLSD (1). The
-mode in use follows the register through a switch. A switch starts at the
+mode in use follows the register through a switch and changes at the edge
+that starts it. A switch starts at the
 first edge ``e`` at which the register differs from the mode in use and no
 switch is in progress. A write of MODE at edge ``c`` thus starts a switch at
 ``e = c + 1``.
@@ -232,9 +233,10 @@ switch is in progress. A write of MODE at edge ``c`` thus starts a switch at
 - MLSD to DFE. From edge ``e`` the data port carries the DFE path, word
   ``m - 10`` at edge ``m``, with its valid. Words ``e - 42`` to ``e - 11``,
   which the DFE path passed while the MLSD path had not yet delivered them,
-  are dropped. Each of them that was valid adds one to DROP_COUNT, at the
-  edges ``e`` to ``e + 31``. The MLSD clock is disabled from edge ``e``. The
-  switch is in progress from ``e`` to ``e + 31``.
+  are dropped. Each of them that was valid adds one to DROP_COUNT, word
+  ``e - 42 + i`` at edge ``e + i`` for ``i = 0`` to 31. The MLSD clock is
+  disabled from edge ``e``. The switch is in progress from ``e`` to
+  ``e + 31``.
 
 The DFE port is never interrupted by a mode change. A build without the
 MLSD refuses a write of MODE = 1 with PSLVERR and keeps the register at 0.
@@ -450,8 +452,9 @@ offset  name          type  fields (reset value)
 0x02C   ADAPT_MASK    RW    [12:0] one bit a coefficient index, 1 holds the
                             coefficient's integrator (0); bit 2 (the main tap)
                             reads 0
-0x030   ADAPT_STATUS  RO    [0] ADAPTING, EN is 1 and ``adapt_freeze`` sampled
-                            0 at the last edge, [1] SLOW gear, [2] SETTLED
+0x030   ADAPT_STATUS  RO    [0] ADAPTING, after edge ``m`` EN as seen by logic
+                            at ``m`` is 1 and ``adapt_freeze`` sampled at ``m``
+                            is 0, [1] SLOW gear, [2] SETTLED
 0x034   LIMIT_FLAGS   W1C   [12:0] one bit a coefficient index, set when an
                             update of the coefficient was clamped (0)
 0x038   SETTLE_CTRL   RW    [15:0] SETS, boundaries without a move of more
