@@ -403,8 +403,9 @@ adaptation update path     ``beq_gate_adapt``    for adaptation words between th
                                                  outside the group)
 monitors                   ``beq_gate_mon``      for window words between their monitor and
                                                  result edges, and at settle edges
-threshold compare          ``beq_gate_thr``      while CTRL.THR_EN is 1, and at the edges
-                                                 that clear the error bits after it falls
+threshold compare          ``beq_gate_thr``      at every edge at which CTRL.THR_EN, as
+                                                 seen by logic at that edge or at one of
+                                                 the two edges before, is 1
 =========================  ====================  ==========================================
 
 The targets: ``beq_gate_mlsd`` is 0 in every cycle in DFE mode outside a
@@ -419,7 +420,10 @@ Registers
 ---------
 
 All registers are 32 bits at word-aligned byte offsets. PREADY is 1 in every
-cycle outside reset, so every access completes in its access phase. PSLVERR
+cycle outside reset, so every access completes in its access phase. The
+block decodes the access in its setup phase, so PADDR, PWRITE and PWDATA
+must hold from the setup phase to the end of the access phase, as APB3
+requires, and two accesses complete at least two edges apart. PSLVERR
 is 1 for an access to an unmapped offset (a read returns 0 and a write does
 nothing), for a write to a read-only register (which does nothing) and for a
 refused write as given above. A write takes effect at the edge of its access
@@ -456,7 +460,8 @@ offset  name          type  fields (reset value)
                             at ``m`` is 1 and ``adapt_freeze`` sampled at ``m``
                             is 0, [1] SLOW gear, [2] SETTLED
 0x034   LIMIT_FLAGS   W1C   [12:0] one bit a coefficient index, set when an
-                            update of the coefficient was clamped (0)
+                            update of the coefficient was clamped (0); bit 2
+                            (the main tap) reads 0
 0x038   SETTLE_CTRL   RW    [15:0] SETS, boundaries without a move of more
                             than 1 before the flag sets (64)
 0x03C   MON_CTRL      RW    [0] EN monitor enable (0), [11:8] WIN_LOG2 (10),
@@ -478,6 +483,7 @@ offset  name          type  fields (reset value)
                             lower limit, [15:8] upper limit, signed for taps
                             and ``h1`` (0x7F80), unsigned for ``L`` (0xFF00);
                             the main tap's word reads 0 and ignores writes
+                            without an error
 ======  ============  ====  ====================================================
 
 A read of a coefficient register returns the active value, so a written value

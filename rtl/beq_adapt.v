@@ -282,8 +282,10 @@ module beq_adapt #(
   wire                  fast_below;
   wire                  fast_below_up;
   wire                  fast_step;
+  wire                  fast_kept;
   wire                  fast_after;
-  wire [  BEQ_MU_W-1:0] shift_next;
+  wire [  BEQ_MU_W-1:0] shift_kept;
+  wire [  BEQ_MU_W-1:0] shift_restart;
 
   assign restart_now = coef_reset | gear_restart;
   assign fast_count = restart_gear_q ? {BEQ_FAST_W{1'b0}} : fast_count_q;
@@ -291,8 +293,13 @@ module beq_adapt #(
   assign fast_below = (fast_count < fast_sets);
   assign fast_below_up = (fast_count_up < fast_sets);
   assign fast_step = boundary_now & fast_below;
-  assign fast_after = restart_now ? (fast_sets != {BEQ_FAST_W{1'b0}}) : fast_step ? fast_below_up : fast_below;
-  assign shift_next = fast_after ? ~mu_fast : ~mu_slow;  // 15 - mu
+  assign fast_kept = fast_step ? fast_below_up : fast_below;
+  assign fast_after = restart_now ? (fast_sets != {BEQ_FAST_W{1'b0}}) : fast_kept;
+
+  // Both steps are shifted ahead of the restart strobe, which comes late
+  // from the APB access and only picks between them.
+  assign shift_kept = fast_kept ? ~mu_fast : ~mu_slow;  // 15 - mu
+  assign shift_restart = (fast_sets != {BEQ_FAST_W{1'b0}}) ? ~mu_fast : ~mu_slow;
   assign slow_gear = restart_gear_q ? (fast_sets == {BEQ_FAST_W{1'b0}}) : slow_q;
 
   always @(posedge gclk or negedge rst_n) begin
@@ -377,8 +384,11 @@ module beq_adapt #(
         assign count = (ones(plus) << 1) - COUNT_OFFSET;
         assign count_ext = {{(STEP_W - COUNT_W) {count[COUNT_W-1]}}, count};
 
+        wire [STEP_W-1:0] step_kept = count_ext <<< shift_kept;
+        wire [STEP_W-1:0] step_restart = count_ext <<< shift_restart;
+
         always @(posedge gclk) begin
-          step_q <= count_ext <<< shift_next;
+          step_q <= restart_now ? step_restart : step_kept;
         end
 
         // update, edge n+11

@@ -2,18 +2,24 @@
 module beq_dfe #(
     parameter integer LANES = 112
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire [9*LANES-1:0] y_data,
-    input  wire               y_valid,
-    input  wire [        7:0] y_level,
-    input  wire [        8:0] y_isi,
-    input  wire [        6:0] dac_code,
-    input  wire               thr_enable,
-    output reg  [2*LANES-1:0] dfe_dec,
-    output reg  [  LANES-1:0] dfe_err,
-    output reg  [  LANES-1:0] dfe_esign,
-    output reg                dfe_valid
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire [     9*LANES-1:0] y_data,
+    input  wire                    y_valid,
+    input  wire [             7:0] y_level,
+    input  wire [             8:0] y_isi,
+    input  wire [             6:0] dac_code,
+    input  wire                    thr_enable,
+    output reg  [     2*LANES-1:0] dfe_dec,
+    output reg  [       LANES-1:0] dfe_err,
+    output reg  [       LANES-1:0] dfe_esign,
+    output reg                     dfe_valid,
+    output reg  [             3:0] dfe_phase,
+    output reg  [             1:0] dfe_prior,
+    output reg  [9*(LANES/16)-1:0] dfe_sample_y,
+    output reg  [             7:0] dfe_level,
+    output reg  [             8:0] dfe_isi,
+    output wire                    thr_gate
 );
 
   // Not every shared constant is used here.
@@ -29,6 +35,9 @@ module beq_dfe #(
   localparam integer THRESHOLDS_W = LEVELS * SLICES * BEQ_Z_W;
   localparam integer PREFIX_LEVELS = $clog2(LANES);
   localparam integer PREFIX_SPLIT = PREFIX_LEVELS / 2;
+  localparam integer SAMPLES = LANES / BEQ_SAMPLE_STRIDE;
+  localparam integer GROUP_W = BEQ_SAMPLE_STRIDE * BEQ_Y_W;
+  localparam integer UNIT_PRODUCT = 2;  // level index of amplitude +1
   localparam [31:0] PREFIX_REGS = (32'd1 << (PREFIX_LEVELS - 1)) | (32'd1 << (PREFIX_SPLIT - 1));
 
   // BUILD OPTION CHECK
@@ -143,16 +152,30 @@ module beq_dfe #(
   end
 
   // THRESHOLD CONTROL
+  // The code and the error bits load while THR_EN, now or at one of the two
+  // edges before, is 1. The bits then keep the enable's two-edge delay and
+  // are cleared once after it falls.
   reg signed [BEQ_CODE_W-1:0] code_q;
   reg                         thr_enable_q;
+  reg                         thr_enable_last_q;
+
+  assign thr_gate = thr_enable | thr_enable_q | thr_enable_last_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      code_q       <= {BEQ_CODE_W{1'b0}};
-      thr_enable_q <= 1'b0;
+      thr_enable_q      <= 1'b0;
+      thr_enable_last_q <= 1'b0;
     end else begin
-      code_q       <= dac_code;
-      thr_enable_q <= thr_enable;
+      thr_enable_q      <= thr_enable;
+      thr_enable_last_q <= thr_enable_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_q <= {BEQ_CODE_W{1'b0}};
+    end else if (thr_gate) begin
+      code_q <= dac_code;
     end
   end
 
@@ -201,18 +224,55 @@ module beq_dfe #(
     end
   endgenerate
 
+  // PHASE OF THE SAMPLED LANES
+  // Counts the valid words that have left the last stage, so it holds the
+  // number of valid words before the word now at that stage.
+  reg [BEQ_PHASE_W-1:0] phase_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= {BEQ_PHASE_W{1'b0}};
+    end else if (valid_c) begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  // SAMPLED LANES
+  // A 16:1 select of the registered samples, outside the word loop.
+  wire [BEQ_Y_W*SAMPLES-1:0] sample_y_next;
+
+  genvar sample;
+  generate
+    for (sample = 0; sample < SAMPLES; sample = sample + 1) begin : g_sample
+      wire [GROUP_W-1:0] group = y_c[sample*GROUP_W+:GROUP_W];
+      assign sample_y_next[sample*BEQ_Y_W+:BEQ_Y_W] = group[phase_q*BEQ_Y_W+:BEQ_Y_W];
+    end
+  endgenerate
+
   // OUTPUTS, EDGE N+9
+  // The word's L and P are the unit multiples in the product tables.
   always @(posedge clk) begin
-    dfe_dec   <= dec_next;
-    dfe_err   <= err_next;
-    dfe_esign <= esign_next;
+    dfe_dec      <= dec_next;
+    dfe_esign    <= esign_next;
+    dfe_prior    <= last_q;
+    dfe_sample_y <= sample_y_next;
+    dfe_level    <= level_products_c[UNIT_PRODUCT*BEQ_Z_W+:BEQ_LEVEL_W];
+    dfe_isi      <= isi_products_c[UNIT_PRODUCT*BEQ_Z_W+:BEQ_ISI_W];
+  end
+
+  always @(posedge clk) begin
+    if (thr_gate) begin
+      dfe_err <= err_next;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dfe_valid <= 1'b0;
+      dfe_phase <= {BEQ_PHASE_W{1'b0}};
     end else begin
       dfe_valid <= valid_c;
+      dfe_phase <= phase_q;
     end
   end
 

@@ -11,6 +11,7 @@ module beq_out #(
     input  wire [2*LANES-1:0] mlsd_dec,
     output wire [2*LANES-1:0] pcs_dec,
     output wire               pcs_valid,
+    output wire               pcs_mlsd,
     output wire               mlsd_enable,
     output wire               mode_in_use,
     output wire               switch_busy,
@@ -104,6 +105,16 @@ module beq_out #(
         end
       end
 
+      reg pcs_mlsd_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pcs_mlsd_q <= 1'b0;
+        end else begin
+          pcs_mlsd_q <= ~use_dfe;
+        end
+      end
+
       always @(posedge clk) begin
         pcs_dec_q <= use_dfe ? dfe_dec : mlsd_dec;
       end
@@ -114,6 +125,7 @@ module beq_out #(
       assign drop_word = mlsd_valid & ((start & (mode_request == BEQ_MODE_DFE)) |
           (continuing & (mode_q == BEQ_MODE_DFE)));
 
+      assign pcs_mlsd = pcs_mlsd_q;
       assign mlsd_enable = mode_q;
       assign mode_in_use = mode_q;
       assign switch_busy = busy_q;
@@ -139,6 +151,7 @@ module beq_out #(
         pcs_dec_q <= dfe_dec;
       end
 
+      assign pcs_mlsd    = 1'b0;
       assign drop_word   = 1'b0;
       assign mlsd_enable = 1'b0;
       assign mode_in_use = BEQ_MODE_DFE;

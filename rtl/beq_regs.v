@@ -1,32 +1,63 @@
-// APB3 registers, coefficient shadow and active sets, and the drop counter.
+// APB3 registers: decode, control, monitor results, interrupts and the drop counter.
 module beq_regs #(
-    parameter LANES    = 112,
-    parameter MLSD     = 1,
-    parameter FFE_POST = 5
+    parameter integer LANES    = 112,
+    parameter integer MLSD     = 1,
+    parameter integer FFE_POST = 5,
+    parameter integer NTAPS    = FFE_POST + 3,
+    parameter integer NCOEF    = NTAPS + 2
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
+    input  wire               clk,
+    input  wire               rst_n,
     // APB3
-    input  wire                      psel,
-    input  wire                      penable,
-    input  wire                      pwrite,
+    input  wire               psel,
+    input  wire               penable,
+    input  wire               pwrite,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [              11:0] paddr,         // byte address, bits [1:0] ignored
-    input  wire [              31:0] pwdata,
+    input  wire [       11:0] paddr,          // byte address, bits [1:0] ignored
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [              31:0] prdata,
-    output wire                      pready,
-    output wire                      pslverr,
-    // active coefficient set and control
-    output wire [8*(FFE_POST+3)-1:0] coef_taps,
-    output wire [               7:0] coef_level,
-    output wire [               7:0] coef_h1,
-    output wire                      thr_enable,
-    output wire                      mode_request,
+    input  wire [       31:0] pwdata,
+    output wire [       31:0] prdata,
+    output wire               pready,
+    output wire               pslverr,
+    output reg                irq,
+    // datapath control
+    output wire               thr_enable,
+    output wire               mode_request,
+    // adaptation control
+    output wire               adapt_enable,
+    output wire [        2:0] u_log2,
+    output wire [        3:0] mu_fast,
+    output wire [        3:0] mu_slow,
+    output wire [       15:0] fast_sets,
+    output wire               gear_restart,   // ADAPT_GEAR write at this edge
+    output wire [  NCOEF-1:0] mask,
+    output wire [8*NCOEF-1:0] limit_lower,
+    output wire [8*NCOEF-1:0] limit_upper,
+    output wire [  NCOEF-1:0] load,           // COMMIT write at this edge
+    output wire [8*NCOEF-1:0] load_value,
+    output wire               coef_reset,
+    // monitor control
+    output wire               mon_enable,
+    output wire [        3:0] win_log2,
+    output wire [        3:0] period_log2,
+    output wire [       31:0] mse_threshold,
+    output wire [       15:0] settle_sets,
+    // adaptation status
+    input  wire [8*NCOEF-1:0] coef,
+    input  wire [  NCOEF-1:0] clamp,
+    input  wire               adapting,
+    input  wire               slow_gear,
+    // monitor status
+    input  wire [       31:0] mse,
+    input  wire [       31:0] disagree,
+    input  wire [       15:0] windows,
+    input  wire               settled,
+    input  wire               settled_event,
+    input  wire               mse_event,
     // output select status
-    input  wire                      mode_in_use,
-    input  wire                      switch_busy,
-    input  wire                      drop_word
+    input  wire               mode_in_use,
+    input  wire               switch_busy,
+    input  wire               drop_word
 );
 
   // Not every shared constant is used here.
@@ -35,24 +66,36 @@ module beq_regs #(
   `include "beq_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NTAPS = FFE_POST + BEQ_FFE_PRE + 1;
-  localparam integer TAP_MAIN = BEQ_FFE_PRE;
   localparam integer WORD_ADDR_W = BEQ_APB_ADDR_W - 2;
-  localparam integer MAP_WORDS = 32;  // offsets 0x000 to 0x07C
-  localparam integer MAP_SEL_W = 5;
-  localparam integer COUNT_W = BEQ_APB_DATA_W;
+  localparam integer MAP_WORDS = 64;  // offsets 0x000 to 0x0FC
+  localparam integer MAP_SEL_W = 6;
+  localparam integer DATA_W = BEQ_APB_DATA_W;
 
   // WORD ADDRESSES
-  localparam [MAP_SEL_W-1:0] A_ID = BEQ_REG_ID[6:2];
-  localparam [MAP_SEL_W-1:0] A_BUILD = BEQ_REG_BUILD[6:2];
-  localparam [MAP_SEL_W-1:0] A_CTRL = BEQ_REG_CTRL[6:2];
-  localparam [MAP_SEL_W-1:0] A_MODE = BEQ_REG_MODE[6:2];
-  localparam [MAP_SEL_W-1:0] A_STATUS = BEQ_REG_STATUS[6:2];
-  localparam [MAP_SEL_W-1:0] A_DROP_COUNT = BEQ_REG_DROP_COUNT[6:2];
-  localparam [MAP_SEL_W-1:0] A_COMMIT = BEQ_REG_COMMIT[6:2];
-  localparam [MAP_SEL_W-1:0] A_TAP0 = BEQ_REG_TAP0[6:2];
-  localparam [MAP_SEL_W-1:0] A_LEVEL = BEQ_REG_LEVEL[6:2];
-  localparam [MAP_SEL_W-1:0] A_H1 = BEQ_REG_H1[6:2];
+  localparam [MAP_SEL_W-1:0] A_ID = BEQ_REG_ID[7:2];
+  localparam [MAP_SEL_W-1:0] A_BUILD = BEQ_REG_BUILD[7:2];
+  localparam [MAP_SEL_W-1:0] A_CTRL = BEQ_REG_CTRL[7:2];
+  localparam [MAP_SEL_W-1:0] A_MODE = BEQ_REG_MODE[7:2];
+  localparam [MAP_SEL_W-1:0] A_STATUS = BEQ_REG_STATUS[7:2];
+  localparam [MAP_SEL_W-1:0] A_DROP_COUNT = BEQ_REG_DROP_COUNT[7:2];
+  localparam [MAP_SEL_W-1:0] A_COMMIT = BEQ_REG_COMMIT[7:2];
+  localparam [MAP_SEL_W-1:0] A_ADAPT_CTRL = BEQ_REG_ADAPT_CTRL[7:2];
+  localparam [MAP_SEL_W-1:0] A_ADAPT_GEAR = BEQ_REG_ADAPT_GEAR[7:2];
+  localparam [MAP_SEL_W-1:0] A_ADAPT_MASK = BEQ_REG_ADAPT_MASK[7:2];
+  localparam [MAP_SEL_W-1:0] A_ADAPT_STATUS = BEQ_REG_ADAPT_STATUS[7:2];
+  localparam [MAP_SEL_W-1:0] A_LIMIT_FLAGS = BEQ_REG_LIMIT_FLAGS[7:2];
+  localparam [MAP_SEL_W-1:0] A_SETTLE_CTRL = BEQ_REG_SETTLE_CTRL[7:2];
+  localparam [MAP_SEL_W-1:0] A_MON_CTRL = BEQ_REG_MON_CTRL[7:2];
+  localparam [MAP_SEL_W-1:0] A_TAP0 = BEQ_REG_TAP0[7:2];
+  localparam [MAP_SEL_W-1:0] A_LEVEL = BEQ_REG_LEVEL[7:2];
+  localparam [MAP_SEL_W-1:0] A_H1 = BEQ_REG_H1[7:2];
+  localparam [MAP_SEL_W-1:0] A_IRQ_STATUS = BEQ_REG_IRQ_STATUS[7:2];
+  localparam [MAP_SEL_W-1:0] A_IRQ_ENABLE = BEQ_REG_IRQ_ENABLE[7:2];
+  localparam [MAP_SEL_W-1:0] A_MSE = BEQ_REG_MSE[7:2];
+  localparam [MAP_SEL_W-1:0] A_DISAGREE = BEQ_REG_DISAGREE[7:2];
+  localparam [MAP_SEL_W-1:0] A_MSE_THR = BEQ_REG_MSE_THR[7:2];
+  localparam [MAP_SEL_W-1:0] A_MON_STATUS = BEQ_REG_MON_STATUS[7:2];
+  localparam [MAP_SEL_W-1:0] A_LIMIT0 = BEQ_REG_LIMIT0[7:2];
 
   // BUILD REPORT AND RESET VALUES
   localparam [7:0] BUILD_LANES = LANES[7:0];
@@ -61,67 +104,94 @@ module beq_regs #(
   localparam [3:0] BUILD_TAPS = NTAPS[3:0];
   localparam [31:0] BUILD_VALUE = {12'd0, BUILD_TAPS, 3'd0, BUILD_MLSD, BUILD_POST, BUILD_LANES};
   localparam [0:0] MODE_RESET = (MLSD != 0) ? BEQ_MODE_MLSD : BEQ_MODE_DFE;
+  localparam [BEQ_MU_W-1:0] MU_FAST_RESET = BEQ_GEAR_RESET[BEQ_GEAR_FAST_LSB+:BEQ_MU_W];
+  localparam [BEQ_MU_W-1:0] MU_SLOW_RESET = BEQ_GEAR_RESET[BEQ_GEAR_SLOW_LSB+:BEQ_MU_W];
+  localparam [BEQ_FAST_W-1:0] FAST_SETS_RESET = BEQ_GEAR_RESET[BEQ_GEAR_SETS_LSB+:BEQ_FAST_W];
 
   localparam [MAP_WORDS-1:0] ONE = {{(MAP_WORDS - 1) {1'b0}}, 1'b1};
-  localparam [MAP_WORDS-1:0] TAP_WORDS = {
-    {(MAP_WORDS - BEQ_MAX_TAPS) {1'b0}}, {BEQ_MAX_TAPS{1'b1}}
-  };
+  localparam [MAP_WORDS-1:0] TAP_WORDS = {{(MAP_WORDS - BEQ_MAX_TAPS) {1'b0}}, {BEQ_MAX_TAPS{1'b1}}};
+  localparam [MAP_WORDS-1:0] LIMIT_WORDS = {{(MAP_WORDS - BEQ_COEFS) {1'b0}}, {BEQ_COEFS{1'b1}}};
   localparam [MAP_WORDS-1:0] MAPPED_WORDS = (ONE << A_ID) | (ONE << A_BUILD) | (ONE << A_CTRL) |
       (ONE << A_MODE) | (ONE << A_STATUS) | (ONE << A_DROP_COUNT) | (ONE << A_COMMIT) |
-      (TAP_WORDS << A_TAP0) | (ONE << A_LEVEL) | (ONE << A_H1);
-  localparam [MAP_WORDS-1:0] READ_ONLY_WORDS = (ONE << A_ID) | (ONE << A_BUILD) | (ONE << A_STATUS);
+      (ONE << A_ADAPT_CTRL) | (ONE << A_ADAPT_GEAR) | (ONE << A_ADAPT_MASK) |
+      (ONE << A_ADAPT_STATUS) | (ONE << A_LIMIT_FLAGS) | (ONE << A_SETTLE_CTRL) |
+      (ONE << A_MON_CTRL) | (TAP_WORDS << A_TAP0) | (ONE << A_LEVEL) | (ONE << A_H1) |
+      (ONE << A_IRQ_STATUS) | (ONE << A_IRQ_ENABLE) | (ONE << A_MSE) | (ONE << A_DISAGREE) |
+      (ONE << A_MSE_THR) | (ONE << A_MON_STATUS) | (LIMIT_WORDS << A_LIMIT0);
+  localparam [MAP_WORDS-1:0] READ_ONLY_WORDS = (ONE << A_ID) | (ONE << A_BUILD) |
+      (ONE << A_STATUS) | (ONE << A_ADAPT_STATUS) | (ONE << A_MSE) | (ONE << A_DISAGREE) |
+      (ONE << A_MON_STATUS);
 
   // APB ACCESS
   // PREADY is the synchronized reset, so it is low from the reset edge on and
   // high from the first cycle the logic runs.
   wire access;
-  wire write;
 
   assign pready = rst_n;
   assign access = psel & penable & pready;
-  assign write  = access & pwrite;
 
-  // ADDRESS REGISTER
-  // The decode is taken at every edge of a transfer that does not complete
-  // there, so PRDATA, PSLVERR and the write enables start from flops. These
-  // flops have no reset so that a transfer held across a reset still
-  // completes in the first cycle out of it.
+  // SETUP PHASE DECODE
+  // Address, direction and data hold from the setup phase, so the decode, the
+  // error and the write and commit qualifiers are registered at every edge of
+  // a transfer that does not complete there. Only PSEL and PENABLE then reach
+  // the registers and the coefficient loads in the access phase, which keeps
+  // the input paths short. These flops have no reset so that a transfer held
+  // across a reset still completes in the first cycle out of it.
+  wire [MAP_WORDS-1:0] word_hot_next;
+  wire                 mapped_next;
+  wire                 read_only_next;
+  wire                 refused_next;
+  wire                 error_next;
+  wire                 write_next;
+
+  assign word_hot_next = (paddr[BEQ_APB_ADDR_W-1:MAP_SEL_W+2] == {(WORD_ADDR_W - MAP_SEL_W) {1'b0}}) ?
+      (ONE << paddr[MAP_SEL_W+1:2]) : {MAP_WORDS{1'b0}};
+  assign mapped_next = |(word_hot_next & MAPPED_WORDS);
+  assign read_only_next = |(word_hot_next & READ_ONLY_WORDS);
+  assign refused_next = (MLSD == 0) & word_hot_next[A_MODE] & pwdata[0];
+  assign error_next = ~mapped_next | (pwrite & (read_only_next | refused_next));
+  assign write_next = pwrite & ~error_next;
+
   reg [MAP_WORDS-1:0] word_hot_q;
+  reg                 error_q;
+  reg                 write_q;
+  reg                 commit_q;
+  reg                 coef_reset_q;
 
   always @(posedge clk) begin
     if (psel && !(penable && pready)) begin
-      word_hot_q <= (paddr[BEQ_APB_ADDR_W-1:MAP_SEL_W+2] == {(WORD_ADDR_W - MAP_SEL_W) {1'b0}}) ?
-          (ONE << paddr[MAP_SEL_W+1:2]) : {MAP_WORDS{1'b0}};
+      word_hot_q   <= word_hot_next;
+      error_q      <= error_next;
+      write_q      <= write_next;
+      commit_q     <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_GO];
+      coef_reset_q <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_RESET];
     end
   end
 
-  // ERRORS
-  wire mapped;
-  wire read_only;
-  wire refused;
-  wire error;
-  wire write_ok;
-
-  assign mapped = |(word_hot_q & MAPPED_WORDS);
-  assign read_only = |(word_hot_q & READ_ONLY_WORDS);
-  assign refused = (MLSD == 0) & word_hot_q[A_MODE] & pwdata[0];
-  assign error = ~mapped | (pwrite & (read_only | refused));
-  assign write_ok = write & ~error;
-
   // WRITE STROBES
+  wire write_ok;
   wire write_ctrl;
   wire write_mode;
   wire write_drop;
-  wire write_commit;
-  wire write_level;
-  wire write_h1;
+  wire write_adapt_ctrl;
+  wire write_gear;
+  wire write_settle;
+  wire write_mon_ctrl;
+  wire write_irq_status;
+  wire write_irq_enable;
+  wire write_mse_thr;
 
+  assign write_ok = access & write_q;
   assign write_ctrl = write_ok & word_hot_q[A_CTRL];
   assign write_mode = write_ok & word_hot_q[A_MODE];
   assign write_drop = write_ok & word_hot_q[A_DROP_COUNT];
-  assign write_commit = write_ok & word_hot_q[A_COMMIT] & pwdata[0];
-  assign write_level = write_ok & word_hot_q[A_LEVEL];
-  assign write_h1 = write_ok & word_hot_q[A_H1];
+  assign write_adapt_ctrl = write_ok & word_hot_q[A_ADAPT_CTRL];
+  assign write_gear = write_ok & word_hot_q[A_ADAPT_GEAR];
+  assign write_settle = write_ok & word_hot_q[A_SETTLE_CTRL];
+  assign write_mon_ctrl = write_ok & word_hot_q[A_MON_CTRL];
+  assign write_irq_status = write_ok & word_hot_q[A_IRQ_STATUS];
+  assign write_irq_enable = write_ok & word_hot_q[A_IRQ_ENABLE];
+  assign write_mse_thr = write_ok & word_hot_q[A_MSE_THR];
 
   // CONTROL AND MODE
   reg thr_enable_q;
@@ -144,137 +214,179 @@ module beq_regs #(
   // DROP COUNTER
   // A write clears the count, and a word dropped at the same edge is counted
   // after the clear.
-  reg  [COUNT_W-1:0] drop_count_q;
-  wire               drop_count_full;
+  reg  [DATA_W-1:0] drop_count_q;
+  wire              drop_count_full;
 
   assign drop_count_full = &drop_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_count_q <= {COUNT_W{1'b0}};
+      drop_count_q <= {DATA_W{1'b0}};
     end else if (write_drop) begin
-      drop_count_q <= {{(COUNT_W - 1) {1'b0}}, drop_word};
+      drop_count_q <= {{(DATA_W - 1) {1'b0}}, drop_word};
     end else if (drop_word && !drop_count_full) begin
       drop_count_q <= drop_count_q + 1'b1;
     end
   end
 
-  // FFE TAPS
-  // Each tap has a shadow, a written flag and an active value. The commit
-  // loads the written shadows together and clears every flag.
-  wire [NTAPS-1:0] tap_hot;
-
-  assign tap_hot = word_hot_q[A_TAP0+:NTAPS];
-
-  genvar tap;
-  generate
-    for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_tap
-      localparam [BEQ_COEF_W-1:0] TAP_RESET = (tap == TAP_MAIN) ? BEQ_MAIN_RESET : {BEQ_COEF_W{1'b0}};
-
-      reg  [BEQ_COEF_W-1:0] shadow_q;
-      reg  [BEQ_COEF_W-1:0] active_q;
-      reg                   written_q;
-      wire                  write_tap;
-
-      assign write_tap = write_ok & tap_hot[tap];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          shadow_q  <= TAP_RESET;
-          active_q  <= TAP_RESET;
-          written_q <= 1'b0;
-        end else begin
-          if (write_tap) begin
-            shadow_q  <= pwdata[BEQ_COEF_W-1:0];
-            written_q <= 1'b1;
-          end else if (write_commit) begin
-            written_q <= 1'b0;
-          end
-          if (write_commit && written_q) begin
-            active_q <= shadow_q;
-          end
-        end
-      end
-
-      assign coef_taps[tap*BEQ_COEF_W+:BEQ_COEF_W] = active_q;
-    end
-  endgenerate
-
-  // LEVEL AND H1
-  reg [BEQ_LEVEL_W-1:0] level_shadow_q;
-  reg [BEQ_LEVEL_W-1:0] level_active_q;
-  reg                   level_written_q;
-  reg [   BEQ_H1_W-1:0] h1_shadow_q;
-  reg [   BEQ_H1_W-1:0] h1_active_q;
-  reg                   h1_written_q;
+  // ADAPTATION CONTROL
+  reg                    adapt_enable_q;
+  reg [BEQ_U_LOG2_W-1:0] u_log2_q;
+  reg [    BEQ_MU_W-1:0] mu_fast_q;
+  reg [    BEQ_MU_W-1:0] mu_slow_q;
+  reg [  BEQ_FAST_W-1:0] fast_sets_q;
+  reg [BEQ_SETTLE_W-1:0] settle_sets_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_shadow_q  <= BEQ_LEVEL_RESET;
-      level_active_q  <= BEQ_LEVEL_RESET;
-      level_written_q <= 1'b0;
+      adapt_enable_q <= 1'b0;
+      u_log2_q       <= {BEQ_U_LOG2_W{1'b0}};
+      mu_fast_q      <= MU_FAST_RESET;
+      mu_slow_q      <= MU_SLOW_RESET;
+      fast_sets_q    <= FAST_SETS_RESET;
+      settle_sets_q  <= BEQ_SETTLE_RESET;
     end else begin
-      if (write_level) begin
-        level_shadow_q  <= pwdata[BEQ_LEVEL_W-1:0];
-        level_written_q <= 1'b1;
-      end else if (write_commit) begin
-        level_written_q <= 1'b0;
+      if (write_adapt_ctrl) begin
+        adapt_enable_q <= pwdata[BEQ_ADAPT_EN];
+        u_log2_q       <= pwdata[BEQ_ADAPT_U_LSB+:BEQ_U_LOG2_W];
       end
-      if (write_commit && level_written_q) begin
-        level_active_q <= level_shadow_q;
+      if (write_gear) begin
+        mu_fast_q   <= pwdata[BEQ_GEAR_FAST_LSB+:BEQ_MU_W];
+        mu_slow_q   <= pwdata[BEQ_GEAR_SLOW_LSB+:BEQ_MU_W];
+        fast_sets_q <= pwdata[BEQ_GEAR_SETS_LSB+:BEQ_FAST_W];
+      end
+      if (write_settle) begin
+        settle_sets_q <= pwdata[BEQ_SETTLE_W-1:0];
       end
     end
   end
 
+  // MONITOR CONTROL
+  reg                  mon_enable_q;
+  reg [ BEQ_WIN_W-1:0] win_log2_q;
+  reg [ BEQ_WIN_W-1:0] period_log2_q;
+  reg [BEQ_MSE_W-1:0] mse_threshold_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      h1_shadow_q  <= BEQ_H1_RESET;
-      h1_active_q  <= BEQ_H1_RESET;
-      h1_written_q <= 1'b0;
+      mon_enable_q    <= 1'b0;
+      win_log2_q      <= BEQ_MON_WIN_RESET;
+      period_log2_q   <= BEQ_MON_PERIOD_RESET;
+      mse_threshold_q <= BEQ_MSE_THR_RESET;
     end else begin
-      if (write_h1) begin
-        h1_shadow_q  <= pwdata[BEQ_H1_W-1:0];
-        h1_written_q <= 1'b1;
-      end else if (write_commit) begin
-        h1_written_q <= 1'b0;
+      if (write_mon_ctrl) begin
+        mon_enable_q  <= pwdata[BEQ_MON_EN];
+        win_log2_q    <= pwdata[BEQ_MON_WIN_LSB+:BEQ_WIN_W];
+        period_log2_q <= pwdata[BEQ_MON_PERIOD_LSB+:BEQ_WIN_W];
       end
-      if (write_commit && h1_written_q) begin
-        h1_active_q <= h1_shadow_q;
+      if (write_mse_thr) begin
+        mse_threshold_q <= pwdata[BEQ_MSE_W-1:0];
       end
     end
   end
+
+  // INTERRUPTS
+  // Each status bit is set by its event one edge after the event's pulse
+  // starts. A write of 1 clears it, and an event at the same edge wins.
+  reg  [BEQ_IRQS-1:0] irq_status_q;
+  reg  [BEQ_IRQS-1:0] irq_enable_q;
+  wire [BEQ_IRQS-1:0] irq_events;
+  wire [BEQ_IRQS-1:0] irq_clear;
+
+  assign irq_events[BEQ_IRQ_SETTLED] = settled_event;
+  assign irq_events[BEQ_IRQ_LIMIT] = |clamp;
+  assign irq_events[BEQ_IRQ_MSE] = mse_event;
+  assign irq_clear = {BEQ_IRQS{write_irq_status}} & pwdata[BEQ_IRQS-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= {BEQ_IRQS{1'b0}};
+      irq_enable_q <= {BEQ_IRQS{1'b0}};
+      irq          <= 1'b0;
+    end else begin
+      irq_status_q <= irq_events | (irq_status_q & ~irq_clear);
+      if (write_irq_enable) begin
+        irq_enable_q <= pwdata[BEQ_IRQS-1:0];
+      end
+      irq <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // COEFFICIENT REGISTERS
+  wire [DATA_W-1:0] coef_read_data;
+
+  beq_regs_coef #(
+      .NTAPS(NTAPS),
+      .NCOEF(NCOEF)
+  ) u_coef (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .access     (access),
+      .write      (write_ok),
+      .pwdata     (pwdata[15:0]),
+      .tap_hot    (word_hot_q[A_TAP0+:BEQ_MAX_TAPS]),
+      .level_hot  (word_hot_q[A_LEVEL]),
+      .h1_hot     (word_hot_q[A_H1]),
+      .mask_hot   (word_hot_q[A_ADAPT_MASK]),
+      .flags_hot  (word_hot_q[A_LIMIT_FLAGS]),
+      .limit_hot  (word_hot_q[A_LIMIT0+:BEQ_COEFS]),
+      .commit     (commit_q),
+      .coef_reset (coef_reset_q),
+      .coef       (coef),
+      .clamp      (clamp),
+      .mask       (mask),
+      .limit_lower(limit_lower),
+      .limit_upper(limit_upper),
+      .load       (load),
+      .load_value (load_value),
+      .read_data  (coef_read_data)
+  );
 
   // READ MUX
-  // Tap words past the build's taps stay mapped and read 0.
-  reg     [BEQ_APB_DATA_W-1:0] read_data;
-  integer                      read_tap;
+  reg [DATA_W-1:0] read_data;
 
   always @(*) begin
-    read_data = {BEQ_APB_DATA_W{1'b0}};
-    read_data = read_data | ({BEQ_APB_DATA_W{word_hot_q[A_ID]}} & BEQ_ID_VALUE);
-    read_data = read_data | ({BEQ_APB_DATA_W{word_hot_q[A_BUILD]}} & BUILD_VALUE);
-    read_data = read_data | ({BEQ_APB_DATA_W{word_hot_q[A_CTRL]}} & {31'd0, thr_enable_q});
-    read_data = read_data | ({BEQ_APB_DATA_W{word_hot_q[A_MODE]}} & {31'd0, mode_q});
-    read_data = read_data | ({BEQ_APB_DATA_W{word_hot_q[A_STATUS]}} & {30'd0, switch_busy, mode_in_use});
-    read_data = read_data | ({BEQ_APB_DATA_W{word_hot_q[A_DROP_COUNT]}} & drop_count_q);
-    for (read_tap = 0; read_tap < NTAPS; read_tap = read_tap + 1) begin
-      read_data = read_data | ({BEQ_APB_DATA_W{tap_hot[read_tap]}} &
-          {{(BEQ_APB_DATA_W - BEQ_COEF_W) {coef_taps[read_tap*BEQ_COEF_W+BEQ_COEF_W-1]}},
-           coef_taps[read_tap*BEQ_COEF_W+:BEQ_COEF_W]});
-    end
-    read_data = read_data | ({BEQ_APB_DATA_W{word_hot_q[A_LEVEL]}} &
-        {{(BEQ_APB_DATA_W - BEQ_LEVEL_W) {1'b0}}, level_active_q});
-    read_data = read_data | ({BEQ_APB_DATA_W{word_hot_q[A_H1]}} &
-        {{(BEQ_APB_DATA_W - BEQ_H1_W) {h1_active_q[BEQ_H1_W-1]}}, h1_active_q});
+    read_data = coef_read_data;
+    read_data = read_data | ({DATA_W{word_hot_q[A_ID]}} & BEQ_ID_VALUE);
+    read_data = read_data | ({DATA_W{word_hot_q[A_BUILD]}} & BUILD_VALUE);
+    read_data = read_data | ({DATA_W{word_hot_q[A_CTRL]}} & {31'd0, thr_enable_q});
+    read_data = read_data | ({DATA_W{word_hot_q[A_MODE]}} & {31'd0, mode_q});
+    read_data = read_data | ({DATA_W{word_hot_q[A_STATUS]}} & {30'd0, switch_busy, mode_in_use});
+    read_data = read_data | ({DATA_W{word_hot_q[A_DROP_COUNT]}} & drop_count_q);
+    read_data = read_data | ({DATA_W{word_hot_q[A_ADAPT_CTRL]}} &
+        {25'd0, u_log2_q, 3'd0, adapt_enable_q});
+    read_data = read_data | ({DATA_W{word_hot_q[A_ADAPT_GEAR]}} &
+        {fast_sets_q, 8'd0, mu_slow_q, mu_fast_q});
+    read_data = read_data | ({DATA_W{word_hot_q[A_ADAPT_STATUS]}} &
+        {29'd0, settled, slow_gear, adapting});
+    read_data = read_data | ({DATA_W{word_hot_q[A_SETTLE_CTRL]}} & {16'd0, settle_sets_q});
+    read_data = read_data | ({DATA_W{word_hot_q[A_MON_CTRL]}} &
+        {16'd0, period_log2_q, win_log2_q, 7'd0, mon_enable_q});
+    read_data = read_data | ({DATA_W{word_hot_q[A_IRQ_STATUS]}} & {29'd0, irq_status_q});
+    read_data = read_data | ({DATA_W{word_hot_q[A_IRQ_ENABLE]}} & {29'd0, irq_enable_q});
+    read_data = read_data | ({DATA_W{word_hot_q[A_MSE]}} & mse);
+    read_data = read_data | ({DATA_W{word_hot_q[A_DISAGREE]}} & disagree);
+    read_data = read_data | ({DATA_W{word_hot_q[A_MSE_THR]}} & mse_threshold_q);
+    read_data = read_data | ({DATA_W{word_hot_q[A_MON_STATUS]}} & {16'd0, windows});
   end
 
-  assign prdata = access ? read_data : {BEQ_APB_DATA_W{1'b0}};
-  assign pslverr = access & error;
+  assign prdata = access ? read_data : {DATA_W{1'b0}};
+  assign pslverr = access & error_q;
 
   // OUTPUTS
-  assign coef_level = level_active_q;
-  assign coef_h1 = h1_active_q;
   assign thr_enable = thr_enable_q;
   assign mode_request = mode_q;
+  assign adapt_enable = adapt_enable_q;
+  assign u_log2 = u_log2_q;
+  assign mu_fast = mu_fast_q;
+  assign mu_slow = mu_slow_q;
+  assign fast_sets = fast_sets_q;
+  assign gear_restart = write_gear;
+  assign coef_reset = access & coef_reset_q;
+  assign mon_enable = mon_enable_q;
+  assign win_log2 = win_log2_q;
+  assign period_log2 = period_log2_q;
+  assign mse_threshold = mse_threshold_q;
+  assign settle_sets = settle_sets_q;
 
 endmodule

@@ -19,7 +19,40 @@ FIELDS = {
     "STATUS_MODE": ("STATUS", "mode in use"),
     "STATUS_SWITCH": ("STATUS", "switch in progress"),
     "COEF": ("LEVEL", "``L``"),
+    "COMMIT_GO": ("COMMIT", "to commit"),
+    "COMMIT_RESET": ("COMMIT", "to reset every coefficient"),
+    "ADAPT_CTRL_EN": ("ADAPT_CTRL", "EN adaptation enable"),
+    "ADAPT_CTRL_U_LOG2": ("ADAPT_CTRL", "U_LOG2"),
+    "ADAPT_GEAR_MU_FAST": ("ADAPT_GEAR", "MU_FAST"),
+    "ADAPT_GEAR_MU_SLOW": ("ADAPT_GEAR", "MU_SLOW"),
+    "ADAPT_GEAR_FAST_SETS": ("ADAPT_GEAR", "FAST_SETS"),
+    "ADAPT_MASK_COEFS": ("ADAPT_MASK", "coefficient index"),
+    "ADAPT_STATUS_ADAPTING": ("ADAPT_STATUS", "ADAPTING"),
+    "ADAPT_STATUS_SLOW": ("ADAPT_STATUS", "SLOW"),
+    "ADAPT_STATUS_SETTLED": ("ADAPT_STATUS", "SETTLED"),
+    "LIMIT_FLAGS_COEFS": ("LIMIT_FLAGS", "coefficient index"),
+    "SETTLE_CTRL_SETS": ("SETTLE_CTRL", "SETS"),
+    "MON_CTRL_EN": ("MON_CTRL", "EN monitor enable"),
+    "MON_CTRL_WIN_LOG2": ("MON_CTRL", "WIN_LOG2"),
+    "MON_CTRL_PERIOD_LOG2": ("MON_CTRL", "PERIOD_LOG2"),
+    "IRQ_SETTLED": ("IRQ_STATUS", "SETTLED"),
+    "IRQ_LIMIT": ("IRQ_STATUS", "LIMIT"),
+    "IRQ_MSE": ("IRQ_STATUS", "MSE"),
+    "IRQ_ENABLE_ALL": ("IRQ_ENABLE", "IRQ_STATUS bit"),
+    "MSE_SUM": ("MSE", "sum of squared errors"),
+    "DISAGREE_COUNT": ("DISAGREE", "disagreements"),
+    "MSE_THR_VALUE": ("MSE_THR", "threshold"),
+    "MON_STATUS_WINDOWS": ("MON_STATUS", "WINDOWS"),
+    "LIMIT_LOWER": ("LIMIT", "lower limit"),
+    "LIMIT_UPPER": ("LIMIT", "upper limit"),
 }
+
+# Registers whose reset value the header gives as <name>_RESET
+RESET_REGISTERS = ("CTRL", "ADAPT_CTRL", "ADAPT_GEAR", "ADAPT_MASK", "SETTLE_CTRL", "MON_CTRL",
+                   "IRQ_ENABLE", "MSE_THR")
+
+# Registers whose words repeat: the specification names the first word.
+FIRST_WORD = {"TAP": "TAP0", "LIMIT": "LIMIT0"}
 
 
 def spec_registers():
@@ -29,9 +62,9 @@ def spec_registers():
     for line in lines[start + 2:]:
         if line.startswith("======"):
             break
-        match = re.match(r"0x([0-9A-F]{3})\s+(\S+)\s+(RO|RW|WO)\s+(.*)", line)
+        match = re.match(r"0x([0-9A-F]{3})\s+(\S+)\s+(RO|RW|WO|W1C)\s+(.*)", line)
         if match:
-            current = {"offset": int(match.group(1), 16), "text": match.group(4)}
+            current = {"offset": int(match.group(1), 16), "type": match.group(3), "text": match.group(4)}
             rows[re.sub(r"0\.\.\d+$", "", match.group(2))] = current
         elif current is not None and line.strip():
             current["text"] += " " + line.strip()
@@ -47,6 +80,18 @@ def spec_field(text, label):
     return None
 
 
+def spec_reset(text):
+    """Reset value of a register from the values in parentheses after its fields."""
+    value, found = 0, False
+    for match in re.finditer(r"\[(\d+)(?::(\d+))?\]\s+([^\[]*)", text):
+        low = int(match.group(2)) if match.group(2) else int(match.group(1))
+        field_reset = re.search(r"\((0x[0-9A-F]+|\d+)\)", match.group(3))
+        if field_reset:
+            value |= int(field_reset.group(1), 0) << low
+            found = True
+    return value if found else None
+
+
 def main():
     header = {m.group(1): m.group(2) for m in re.finditer(
         r"#define\s+BEQ_(\w+)(?:\([a-z]\))?\s+\(?(0x[0-9A-Fa-f]+|\d+)u?", HEADER.read_text())}
@@ -60,7 +105,7 @@ def main():
         found = int(header.get(key, "-1"), 0)
         if found != row["offset"]:
             errors.append(f"{name}: header offset {found:#x}, specification {row['offset']:#05x}")
-        vh_name = "TAP0" if name == "TAP" else name
+        vh_name = FIRST_WORD.get(name, name)
         if include.get(vh_name) != row["offset"]:
             errors.append(f"{name}: include {include.get(vh_name)}, specification {row['offset']:#05x}")
 
@@ -74,9 +119,37 @@ def main():
         if expected is None or found != expected:
             errors.append(f"{field}: header shift and mask {found}, specification {expected}")
 
+    # Reset values, and the limit words by their signed and unsigned values
+    resets = 0
+    for name in RESET_REGISTERS:
+        expected = spec_reset(spec[name]["text"])
+        found = int(header.get(f"{name}_RESET", "-1"), 0)
+        resets += 1
+        if expected is None or found != expected:
+            shown = "not found" if expected is None else f"{expected:#x}"
+            errors.append(f"{name}_RESET: header {found:#x}, specification {shown}")
+    limits = re.search(r"signed for taps.*?\((0x[0-9A-F]+)\).*?unsigned.*?\((0x[0-9A-F]+)\)",
+                       spec["LIMIT"]["text"])
+    for macro, text in (("LIMIT_SIGNED_RESET", limits.group(1)), ("LIMIT_UNSIGNED_RESET", limits.group(2))):
+        resets += 1
+        if int(header.get(macro, "-1"), 0) != int(text, 16):
+            errors.append(f"{macro}: header {header.get(macro)}, specification {text}")
+
+    # Coefficient index of L and h1 in the register bits and words.
+    index = re.search(r"(\d+)\s+for\s+``L``\s+and\s+(\d+)\s+for\s+``h1``", SPEC.read_text())
+    if index is None:
+        errors.append("coefficient index of L and h1 not found in the specification")
+    else:
+        for macro, text in (("COEF_L", index.group(1)), ("COEF_H1", index.group(2))):
+            if int(header.get(macro, "-1"), 0) != int(text):
+                errors.append(f"{macro}: header {header.get(macro)}, specification {text}")
+
     for error in errors:
         print(error)
-    print(f"{len(spec)} registers and {len(FIELDS)} fields checked, {len(errors)} mismatches")
+    types = ", ".join(f"{sum(row['type'] == kind for row in spec.values())} {kind}"
+                      for kind in ("RW", "RO", "WO", "W1C"))
+    print(f"{len(spec)} registers ({types}), {len(FIELDS)} fields and {resets} reset values checked, "
+          f"{len(errors)} mismatches")
     return 1 if errors else 0
 
 

@@ -6,6 +6,8 @@ module beq_dfe_tb;
   localparam int LATENCY = 4;  // y registered at edge c, DFE port at edge c + 4
   localparam int RING = 16;
   localparam int MIN_CHECKED = WORDS / 2;
+  localparam int STRIDE = 16;  // one sampled lane in 16
+  localparam int SAMPLES = LANES / STRIDE;
 
   // Y KINDS
   localparam int KIND_UNIFORM = 0;  // every lane uniform over the 9-bit range
@@ -24,6 +26,12 @@ module beq_dfe_tb;
   wire  [  LANES-1:0] dfe_err;
   wire  [  LANES-1:0] dfe_esign;
   wire                dfe_valid;
+  wire  [        3:0] dfe_phase;
+  wire  [        1:0] dfe_prior;
+  wire  [9*SAMPLES-1:0] dfe_sample_y;
+  wire  [        7:0] dfe_level;
+  wire  [        8:0] dfe_isi;
+  wire                thr_gate;
 
   always #1 clk = ~clk;
 
@@ -41,13 +49,22 @@ module beq_dfe_tb;
       .dfe_dec   (dfe_dec),
       .dfe_err   (dfe_err),
       .dfe_esign (dfe_esign),
-      .dfe_valid (dfe_valid)
+      .dfe_valid (dfe_valid),
+      .dfe_phase (dfe_phase),
+      .dfe_prior (dfe_prior),
+      .dfe_sample_y(dfe_sample_y),
+      .dfe_level (dfe_level),
+      .dfe_isi   (dfe_isi),
+      .thr_gate  (thr_gate)
   );
 
   int errors = 0;
   int checked = 0;
   int checked_err_on = 0;
   int checked_after_gap = 0;
+  int phases_seen[STRIDE];
+  int gate_on = 0;
+  int gate_off = 0;
   int level_hits[4];
   longint cycle = 0;
 
@@ -61,10 +78,16 @@ module beq_dfe_tb;
   // slicer inputs are kept so that the error bits can be formed once the
   // threshold code of their output edge is known.
   int last_level = 0;
+  int valid_words = 0;
 
   typedef struct {
     bit valid;
     bit after_gap;
+    int phase;
+    int prior;
+    int level_value;
+    int isi_value;
+    int y[LANES];
     int level[LANES];
     bit esign[LANES];
     int slicer_in[LANES];
@@ -102,7 +125,12 @@ module beq_dfe_tb;
     code_value = $signed(dac_code);
     word.valid = valid;
     word.after_gap = valid && !last_valid;
+    word.phase = valid_words % STRIDE;
+    word.prior = last_level;
+    word.level_value = level;
+    word.isi_value = isi;
     last_valid = valid;
+    if (valid) valid_words++;
     for (int lane = 0; lane < LANES; lane++) begin
       int lane_kind;
       lane_kind = (kind == KIND_MIXED) ? $urandom_range(1, 0) : kind;
@@ -120,6 +148,7 @@ module beq_dfe_tb;
         y = clamp_y(target + isi * amplitude(last_level) + int'($urandom_range(2, 0)) - 1);
       end
       y_data[9*lane+:9] = y[8:0];
+      word.y[lane] = y;
       if (valid) begin
         z = y - isi * amplitude(last_level);
         index = slice(z, level);
@@ -156,7 +185,10 @@ module beq_dfe_tb;
       fail($sformatf("valid %b, expected %b", dfe_valid, word.valid));
       return;
     end
+    check_side(word);
     if (!word.valid) return;
+    if (dfe_prior !== word.prior[1:0])
+      fail($sformatf("prior decision %0d, expected %0d", dfe_prior, word.prior));
     code_value = code_ring[(cycle+RING-2)%RING];
     enable = enable_ring[(cycle+RING-2)%RING];
     for (int lane = 0; lane < LANES; lane++) begin
@@ -186,6 +218,51 @@ module beq_dfe_tb;
     if (enable) checked_err_on++;
     if (word.after_gap) checked_after_gap++;
   endtask
+
+  // PHASE, SAMPLES AND TARGET
+  // These follow every word, valid or not.
+  task automatic check_side(input word_t word);
+    if (dfe_phase !== 4'(word.phase))
+      fail($sformatf("phase %0d, expected %0d", dfe_phase, word.phase));
+    if (dfe_level !== 8'(word.level_value))
+      fail($sformatf("L %0d, expected %0d", dfe_level, word.level_value));
+    if (dfe_isi !== 9'(word.isi_value))
+      fail($sformatf("P %0d, expected %0d", $signed(dfe_isi), word.isi_value));
+    for (int i = 0; i < SAMPLES; i++) begin
+      int lane;
+      lane = STRIDE * i + word.phase;
+      if (dfe_sample_y[9*i+:9] !== 9'(word.y[lane]))
+        fail($sformatf("sample %0d (lane %0d) y %0d, expected %0d", i, lane, $signed(dfe_sample_y[9*i+:9]),
+                       word.y[lane]));
+    end
+    if (word.valid) phases_seen[word.phase]++;
+  endtask
+
+  // THRESHOLD GATE
+  // The enable pipeline of the specification: the value sampled at edge m
+  // acts on the bits of edge m + 1. The group must load at every edge that
+  // samples an enabled code or registers compare bits, and at the edge that
+  // clears them after a fall; it must not load otherwise.
+  bit enable_seen = 1'b0;
+  bit enable_seen_last = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_seen <= 1'b0;
+      enable_seen_last <= 1'b0;
+    end else begin
+      enable_seen <= thr_enable;
+      enable_seen_last <= enable_seen;
+    end
+  end
+
+  // Checked at the edge, before any register of the edge loads.
+  always @(posedge clk) begin
+    if (thr_gate !== (thr_enable || enable_seen || enable_seen_last))
+      fail($sformatf("threshold gate %b, expected %b", thr_gate, thr_enable || enable_seen || enable_seen_last));
+    if (thr_gate) gate_on++;
+    else gate_off++;
+  end
 
   // CONTROL SOURCE
   task automatic drive_control();
@@ -219,6 +296,7 @@ module beq_dfe_tb;
     rst_n = 1'b0;
     last_level = 0;
     last_valid = 1'b0;
+    valid_words = 0;
     for (int slot = 0; slot < RING; slot++) expect_set[slot] = 1'b0;
     y_valid = 1'b0;
     repeat (cycles) begin
@@ -286,8 +364,12 @@ module beq_dfe_tb;
         "checked %0d words, %0d with the error slicer on, %0d after a gap; levels %0d %0d %0d %0d",
         checked, checked_err_on, checked_after_gap, level_hits[0], level_hits[1], level_hits[2],
         level_hits[3]);
+    $display("threshold gate on in %0d cycles, off in %0d", gate_on, gate_off);
     if (checked < MIN_CHECKED || checked_err_on == 0 || checked_after_gap == 0)
       fail("too few words checked");
+    if (gate_on == 0 || gate_off == 0) fail("threshold gate never toggled");
+    for (int phase = 0; phase < STRIDE; phase++)
+    if (phases_seen[phase] == 0) fail($sformatf("phase %0d never seen", phase));
     for (int index = 0; index < 4; index++)
     if (level_hits[index] == 0) fail("a level never decided");
     if (errors == 0) $display("PASSED");
