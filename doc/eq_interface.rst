@@ -306,13 +306,15 @@ every adapted coefficient, masked or not, loads ``floor(I'/2^F)`` into its
 active register, unless a commit or coefficient reset at that edge loads it.
 
 *Gears.* A fast-set counter counts adaptation boundaries up to FAST_SETS.
-The step shift of the update of word ``n`` is fixed at edge ``n + 10``, one
-edge ahead of the update: it is ADAPT_GEAR.MU_FAST (fast gear) if the
-fast-set count after edge ``n + 10`` is below ADAPT_GEAR.FAST_SETS, else
-ADAPT_GEAR.MU_SLOW (slow gear), with the ADAPT_GEAR fields seen by logic at
-edge ``n + 10``. Reset, a coefficient reset and any write of ADAPT_GEAR set
-the counter to 0 at their edge, over a boundary at the same edge. The step is
-fixed early because the shift, the add and the clamp fill the update cycle.
+The update at edge ``u`` takes the gear that logic sees at edge ``u - 1``:
+the step shift is ADAPT_GEAR.MU_FAST (fast gear) if the fast-set count is
+below ADAPT_GEAR.FAST_SETS, else ADAPT_GEAR.MU_SLOW (slow gear), the count
+and the fields all as they stand after edge ``u - 2``. A boundary, a restart
+or an ADAPT_GEAR write at edge ``u - 1`` thus acts from the update at
+``u + 1``. Reset, a coefficient reset and any write of ADAPT_GEAR set the
+counter to 0 at their edge, over a boundary at the same edge. The gear is
+taken one edge early because the shift, the add and the clamp fill the
+update cycle.
 
 Adaptation results are not exact copies of an ideal LMS: the model of the
 block replays these rules, and a change of any of them is a change of this

@@ -268,11 +268,11 @@ module beq_adapt #(
   assign boundary_now = update & (set_count_plus >= set_size);
 
   // GEAR, EDGE N+10
-  // The step of the next update is chosen from the fast-set count after this
-  // edge, so a boundary and a restart at this edge both count. A restart,
-  // gated or not, is held in restart_gear_q and reads as a zero count until
-  // the next gated edge folds it in. FAST_SETS changes only with a restart,
-  // so slow_q stays valid against it.
+  // The step of the next update is chosen from the fast-set count and the
+  // gear fields as they stand before this edge, so it comes from flops only.
+  // A restart, gated or not, is held in restart_gear_q and reads as a zero
+  // count until the next gated edge folds it in. FAST_SETS changes only with
+  // a restart, so slow_q stays valid against it.
   reg  [BEQ_FAST_W-1:0] fast_count_q;
   reg                   slow_q;
   reg                   restart_gear_q;
@@ -282,10 +282,8 @@ module beq_adapt #(
   wire                  fast_below;
   wire                  fast_below_up;
   wire                  fast_step;
-  wire                  fast_kept;
   wire                  fast_after;
-  wire [  BEQ_MU_W-1:0] shift_kept;
-  wire [  BEQ_MU_W-1:0] shift_restart;
+  wire [  BEQ_MU_W-1:0] shift_next;
 
   assign restart_now = coef_reset | gear_restart;
   assign fast_count = restart_gear_q ? {BEQ_FAST_W{1'b0}} : fast_count_q;
@@ -293,13 +291,8 @@ module beq_adapt #(
   assign fast_below = (fast_count < fast_sets);
   assign fast_below_up = (fast_count_up < fast_sets);
   assign fast_step = boundary_now & fast_below;
-  assign fast_kept = fast_step ? fast_below_up : fast_below;
-  assign fast_after = restart_now ? (fast_sets != {BEQ_FAST_W{1'b0}}) : fast_kept;
-
-  // Both steps are shifted ahead of the restart strobe, which comes late
-  // from the APB access and only picks between them.
-  assign shift_kept = fast_kept ? ~mu_fast : ~mu_slow;  // 15 - mu
-  assign shift_restart = (fast_sets != {BEQ_FAST_W{1'b0}}) ? ~mu_fast : ~mu_slow;
+  assign fast_after = restart_now ? (fast_sets != {BEQ_FAST_W{1'b0}}) : fast_step ? fast_below_up : fast_below;
+  assign shift_next = fast_below ? ~mu_fast : ~mu_slow;  // 15 - mu
   assign slow_gear = restart_gear_q ? (fast_sets == {BEQ_FAST_W{1'b0}}) : slow_q;
 
   always @(posedge gclk or negedge rst_n) begin
@@ -384,11 +377,8 @@ module beq_adapt #(
         assign count = (ones(plus) << 1) - COUNT_OFFSET;
         assign count_ext = {{(STEP_W - COUNT_W) {count[COUNT_W-1]}}, count};
 
-        wire [STEP_W-1:0] step_kept = count_ext <<< shift_kept;
-        wire [STEP_W-1:0] step_restart = count_ext <<< shift_restart;
-
         always @(posedge gclk) begin
-          step_q <= restart_now ? step_restart : step_kept;
+          step_q <= count_ext <<< shift_next;
         end
 
         // update, edge n+11

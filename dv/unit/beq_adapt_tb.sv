@@ -145,6 +145,7 @@ module beq_adapt_tb;
   int set_count;
   int fast_count;
   bit step_slow;  // gear of the next update, fixed at the last edge
+  bit after_slow;
   int step_mu;
   bit [NCOEF-1:0] expect_clamp;
   bit expect_boundary;
@@ -334,16 +335,17 @@ module beq_adapt_tb;
       if (fast_count == fast_sets) gear_switches++;
     end
 
-    // The gear of the next update is fixed here, with the count after this
-    // edge and the ADAPT_GEAR fields seen at it.
-    step_slow = (fast_count >= fast_sets);
+    // The gear of the next update is fixed here, with the count and the
+    // ADAPT_GEAR fields seen at this edge, before its boundary or restart.
+    step_slow = slow_before;
     step_mu = step_slow ? int'(mu_slow) : int'(mu_fast);
+    after_slow = (fast_count >= fast_sets);
     if (gear_restart && update) gear_writes_at_update++;
     if (gear_restart && update_next) begin
       gear_writes_ahead++;
-      if (slow_before && !step_slow && mu_fast != mu_slow) gear_writes_ahead_flip++;
+      if (slow_before && !after_slow && mu_fast != mu_slow) gear_writes_ahead_flip++;
     end
-    if (at_boundary && !coef_reset && !gear_restart && update_next && !slow_before && step_slow &&
+    if (at_boundary && !coef_reset && !gear_restart && update_next && !slow_before && after_slow &&
         mu_fast != mu_slow)
       boundary_flips++;
 
