@@ -1,6 +1,9 @@
 import argparse
+import os
 import sys
 import zlib
+from functools import lru_cache
+from multiprocessing import Pool
 from pathlib import Path
 
 import numpy as np
@@ -24,6 +27,9 @@ LANES16_CHANNEL = 5
 POST_CHANNEL = 9
 RANDOM_WORDS = 90
 SET_SPACING = 40            # words between set lines, room for a full rewrite and its commit
+OPTION_LANES = (32, 48, 64, 80, 96)
+OPTION_POSTS = (3, 4, 6, 7)
+OPTION_SOLVE_SYMBOLS = 1 << 16
 
 
 # PACKING
@@ -235,14 +241,65 @@ def all_cases(gain_words=GAIN_WORDS, channel_set=None):
     return cases
 
 
+# BUILD OPTIONS
+
+def post_solution(chan, post):
+    """MMSE set of a post-cursor count that the channel file does not hold, on a shorter solving record."""
+    seed = channels.SOLVE_SEED + chan.index
+    levels, adc = channels.record(chan, OPTION_SOLVE_SYMBOLS, seed, seed)
+    return channels.quantized(post, "mmse", *channels.solve(levels, adc, post))
+
+
+def option_specs(channel_set):
+    out = {}
+    for n, lanes in enumerate(OPTION_LANES):
+        chan = channel_set[2 * n + 1]
+        name = f"{chan.name}_agree_l{lanes}"
+        out[name] = (lambda c=chan, n=name, width=lanes: channel_case(c, n, c.solution(DEFAULT_POST, "mmse"),
+                                                                     AGREE_WORDS * 112 // width // 2, width))
+    chan = channel_set[POST_CHANNEL]
+    for post in OPTION_POSTS:
+        out[f"agree_p{post}"] = (lambda p=post: channel_case(chan, f"agree_p{p}", post_solution(chan, p),
+                                                             AGREE_WORDS // 2))
+    return out
+
+
+@lru_cache(maxsize=1)
+def new_specs(gain_words=GAIN_WORDS):
+    from . import adapt_cases
+    channel_set = channels.read()
+    out = option_specs(channel_set)
+    out.update(adapt_cases.specs(channel_set, channel_words, gain_words))
+    return out
+
+
+def write_one(task):
+    name, outdir, gain_words = task
+    if name is None:
+        for case in all_cases(gain_words):
+            case.write(outdir)
+    else:
+        new_specs(gain_words)[name]().write(outdir)
+    return name
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="write the Bataan-EQ testbench cases")
     parser.add_argument("outdir")
     parser.add_argument("--gain-words", type=int, default=GAIN_WORDS)
+    parser.add_argument("--jobs", type=int, default=min(8, os.cpu_count() or 1))
+    parser.add_argument("--only", nargs="*", help="write only these new cases")
     args = parser.parse_args(argv)
     Path(args.outdir).mkdir(parents=True, exist_ok=True)
-    for case in all_cases(args.gain_words):
-        case.write(args.outdir)
+    names = list(new_specs(args.gain_words)) if args.only is None else args.only
+    # longest first, so that the pool ends together
+    names.sort(key=lambda n: (not n.startswith("conv_"), not n.startswith("adapt_l16")))
+    tasks = [(n, args.outdir, args.gain_words) for n in names]
+    if args.only is None:
+        tasks.insert(len([n for n in names if n.startswith("conv_")]), (None, args.outdir, args.gain_words))
+    with Pool(args.jobs) as pool:
+        for _ in pool.imap_unordered(write_one, tasks):
+            pass
 
 
 if __name__ == "__main__":

@@ -1,0 +1,325 @@
+import numpy as np
+import pytest
+
+from . import adapt, model
+from .adapt import ADDR, H1, LEVEL
+
+# Every word of these records has the same sample x = 20 on all 16 lanes, the reset set and h1 = 0, so
+# y = 2x = 40, P = 0, every decision is level index 2 (a = +1) and every error is 40 - 32 = +8. The error
+# sign is therefore +1, sa0 = sa1 = +1 and every sx is +1 (zero samples count as +1), so with one sampled
+# lane a word the update counts are +1 for L and h1 and -1 for the taps. Words up to 12 use the reset set,
+# so the updates at edges 12 to 23 (words 1 to 12) all have these counts. The adaptation enable is written
+# at edge 0, so word 1 is the first adaptation word and its update edge is 12.
+
+LANES = 16
+POST = 5
+TAPS = [c for c in range(POST + 3) if c != model.PRE]
+
+
+def run(words=40, sample=20, writes=None, reads=(), freeze=(), valid=None, gear=(0, 8, 2048), u_log2=0,
+        set0=None):
+    writes = dict(writes or {})
+    writes.setdefault(0, (ADDR["ADAPT_CTRL"], adapt.ctrl_word(1, u_log2)))
+    if gear is not None:
+        writes.setdefault(1, (ADDR["ADAPT_GEAR"], adapt.gear_word(*gear)))
+    adc = np.full((words, LANES), sample, dtype=np.int64)
+    valid = np.ones(words, dtype=bool) if valid is None else np.asarray(valid)
+    set0 = adapt.set_to_coefs(model.reset_taps(POST), 32, 0) if set0 is None else set0
+    stim = adapt.Stimulus(LANES, POST, 0, adc, valid, set0, 0, writes, list(reads), list(freeze))
+    engine = adapt.Engine(stim)
+    result = engine.run()
+    return engine, result, {(edge, addr): data for edge, addr, data in result.reads}
+
+
+def used(engine, word, index):
+    return int(engine.used[word][index])
+
+
+def test_one_update_moves_every_adapted_coefficient_one_step():
+    engine, _, _ = run()
+    assert used(engine, 12, LEVEL) == 32 and used(engine, 12, H1) == 0
+    assert used(engine, 13, LEVEL) == 33 and used(engine, 13, H1) == 1
+    assert [used(engine, 13, c) for c in TAPS] == [-1] * len(TAPS)
+    assert used(engine, 13, model.PRE) == 64
+    # words 1 to 12 give the same counts, one LSB a set at MU 0
+    assert [used(engine, 13 + i, LEVEL) for i in range(12)] == list(range(33, 45))
+
+
+def test_mu_scales_the_step():
+    engine, _, _ = run(gear=(4, 8, 2048))
+    # 1/16 LSB an update: L reaches 33 after 16 updates, at edge 27, so word 28 is the first with 33
+    assert used(engine, 27, LEVEL) == 32
+    assert used(engine, 28, LEVEL) == 33
+    # a negative fraction floors to -1 at once, and -1 - 1/16 to -2 at the 17th update
+    assert [used(engine, w, 3) for w in (12, 13, 28, 29)] == [0, -1, -1, -2]
+
+
+def test_register_read_returns_the_value_before_its_edge():
+    reads = [(12, ADDR["LEVEL"]), (13, ADDR["LEVEL"]), (14, ADDR["H1"]), (15, ADDR["TAP0"] + 4 * 3)]
+    _, _, got = run(reads=reads)
+    assert got[(12, ADDR["LEVEL"])] == 32
+    assert got[(13, ADDR["LEVEL"])] == 33
+    assert got[(14, ADDR["H1"])] == 2
+    assert got[(15, ADDR["TAP0"] + 12)] == 0xFFFFFFFD
+
+
+def test_clamp_at_each_end_sets_flags_and_interrupt():
+    writes = {
+        2: (ADDR["LIMIT0"] + 4 * LEVEL, adapt.limit_word(0, 34)),
+        3: (ADDR["LIMIT0"] + 4 * 3, adapt.limit_word(-2, 127)),
+        4: (ADDR["IRQ_ENABLE"], adapt.IRQ_LIMIT),
+    }
+    reads = [(15, ADDR["LIMIT_FLAGS"]), (16, ADDR["LIMIT_FLAGS"]), (16 + 1, ADDR["IRQ_STATUS"])]
+    engine, result, got = run(writes=writes, reads=reads)
+    # L 33, 34, then held at 34; c(+1) -1, -2, then held at -2; the first clamps are at edge 14
+    assert [used(engine, w, LEVEL) for w in (13, 14, 15, 16)] == [33, 34, 34, 34]
+    assert [used(engine, w, 3) for w in (13, 14, 15, 16)] == [-1, -2, -2, -2]
+    assert used(engine, 16, 4) == -4
+    assert got[(15, ADDR["LIMIT_FLAGS"])] == 0
+    assert got[(16, ADDR["LIMIT_FLAGS"])] == (1 << LEVEL) | (1 << 3)
+    assert got[(17, ADDR["IRQ_STATUS"])] == adapt.IRQ_LIMIT
+    assert result.irq[15] == 0 and result.irq[16] == 1
+
+
+def test_crossed_limits_give_the_lower_limit():
+    writes = {2: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(5, -5))}
+    engine, _, got = run(writes=writes, reads=[(14, ADDR["LIMIT_FLAGS"])])
+    assert used(engine, 13, H1) == 5 and used(engine, 20, H1) == 5
+    assert got[(14, ADDR["LIMIT_FLAGS"])] == 1 << H1
+
+
+def test_limit_flags_clear_loses_to_a_clamp_at_its_edge():
+    writes = {
+        2: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(5, -5)),
+        20: (ADDR["LIMIT_FLAGS"], 1 << H1),
+        21: (ADDR["IRQ_STATUS"], adapt.IRQ_LIMIT),
+    }
+    _, _, got = run(writes=writes, reads=[(21, ADDR["LIMIT_FLAGS"]), (22, ADDR["IRQ_STATUS"])])
+    assert got[(21, ADDR["LIMIT_FLAGS"])] == 1 << H1
+    assert got[(22, ADDR["IRQ_STATUS"])] == adapt.IRQ_LIMIT
+
+
+def test_u4_boundary_every_fourth_adaptation_word():
+    engine, result, _ = run(u_log2=2)
+    # counts 1, 2, 3 at edges 12 to 14, the boundary at 15 loads four steps at once
+    assert [used(engine, w, LEVEL) for w in (13, 15, 16, 19, 20)] == [32, 32, 36, 36, 40]
+    assert result.boundaries >= 2 and engine.boundary_edges[:2] == [15, 19]
+
+
+def test_gear_switch_and_gear_write_restart():
+    writes = {16: (ADDR["ADAPT_GEAR"], adapt.gear_word(0, 1, 2))}
+    reads = [(13, ADDR["ADAPT_STATUS"]), (14, ADDR["ADAPT_STATUS"]), (17, ADDR["ADAPT_STATUS"])]
+    engine, _, got = run(gear=(0, 1, 2), writes=writes, reads=reads)
+    # Each update takes the gear seen one edge before it. The count reaches 2 at edge 13, so the updates
+    # at 12 to 14 are full steps and those at 15 to 17 half steps. The write at 16 restarts the count,
+    # which the updates at 18 and 19 see, and the update at 20 is slow again.
+    assert [used(engine, w, LEVEL) for w in range(13, 22)] == [33, 34, 35, 35, 36, 36, 37, 38, 39]
+    assert got[(13, ADDR["ADAPT_STATUS"])] & 2 == 0
+    assert got[(14, ADDR["ADAPT_STATUS"])] & 2 == 2
+    assert got[(17, ADDR["ADAPT_STATUS"])] & 2 == 0
+
+
+@pytest.mark.parametrize("write_edge, levels", [(15, [36, 37, 37]), (14, [36, 36, 36])])
+def test_gear_fields_are_taken_one_edge_before_the_update(write_edge, levels):
+    # MU 0 until the write, MU 8 after it. The update of word 5 is at edge 16 and takes its step at edge 15,
+    # so a write at 15 still gives it a full step, while a write at 14 already gives it 1/256.
+    writes = {write_edge: (ADDR["ADAPT_GEAR"], adapt.gear_word(8, 8, 2048))}
+    engine, _, _ = run(writes=writes)
+    assert [used(engine, w, LEVEL) for w in (16, 17, 18)] == levels
+
+
+@pytest.mark.parametrize("restart, level", [(False, 35), (True, 36)])
+def test_fast_boundary_acts_from_the_second_update_after_it(restart, level):
+    # U 2 and FAST_SETS 1: the boundary at edge 13 ends the fast gear, but the update at 14 takes the gear
+    # seen at 13 and is still a full step (35). The update at 15 is a quarter step (35.25), and the boundary
+    # there gives L 35 from word 16. A gear write at 13 restarts the count over that boundary, so the update
+    # at 15 is a full step too and L is 36 from word 16.
+    writes = {13: (ADDR["ADAPT_GEAR"], adapt.gear_word(0, 2, 1))} if restart else {}
+    engine, _, _ = run(writes=writes, gear=(0, 2, 1), u_log2=1)
+    assert engine.boundary_edges[:3] == [13, 15, 17]
+    assert used(engine, 14, LEVEL) == 34
+    assert used(engine, 16, LEVEL) == level
+
+
+def test_commit_wins_over_an_update_of_the_same_coefficient():
+    writes = {13: (ADDR["LEVEL"], 50), 14: (ADDR["COMMIT"], 1)}
+    engine, _, _ = run(writes=writes)
+    assert used(engine, 14, LEVEL) == 34
+    assert used(engine, 15, LEVEL) == 50 and used(engine, 15, 3) == -3 and used(engine, 15, H1) == 3
+    assert used(engine, 16, LEVEL) == 51
+
+
+def test_commit_while_frozen_and_tap_written_twice():
+    writes = {5: (ADDR["TAP0"], 7), 6: (ADDR["TAP0"], 9), 7: (ADDR["COMMIT"], 1)}
+    engine, result, _ = run(writes=writes, freeze=[(0, 1)])
+    assert result.updates == 0
+    assert used(engine, 7, 0) == 0 and used(engine, 8, 0) == 9 and used(engine, 30, 0) == 9
+
+
+def test_coefficient_reset_wins_over_commit_and_restarts_the_gear():
+    writes = {13: (ADDR["LEVEL"], 50), 14: (ADDR["COMMIT"], 3)}
+    engine, _, got = run(writes=writes, gear=(0, 1, 1), reads=[(15, ADDR["ADAPT_STATUS"])])
+    assert used(engine, 15, LEVEL) == 32 and used(engine, 15, 3) == 0
+    # the update at 15 takes the slow gear seen at 14 (32.5), and the one at 16 the fast gear after the
+    # reset (33.5)
+    assert used(engine, 16, LEVEL) == 32
+    assert used(engine, 17, LEVEL) == 33
+    assert got[(15, ADDR["ADAPT_STATUS"])] & 2 == 0
+
+
+def test_freeze_and_invalid_words_are_not_adaptation_words():
+    valid = np.ones(40, dtype=bool)
+    valid[3] = False
+    engine, result, _ = run(freeze=[(2, 1), (3, 0)], valid=valid)
+    # words 2 (frozen) and 3 (invalid) give no update, so L reaches 33 + 10 at word 24 instead of word 22
+    assert [used(engine, w, LEVEL) for w in (13, 14, 15, 16)] == [33, 33, 33, 34]
+    assert result.updates == 39 - 2
+
+
+def test_windows_with_period_above_window():
+    # W 1, P 2: words 0 and 1 of every 4. Word 0 has x 20 (e = 8), word 1 x 10 (y 20, e = -12).
+    adc_words = 20
+    writes = {0: (ADDR["MON_CTRL"], adapt.mon_word(1, 1, 2)), 1: (ADDR["MSE_THR"], 207),
+              2: (ADDR["IRQ_ENABLE"], adapt.IRQ_MSE)}
+    reads = [(13, ADDR["MSE"]), (14, ADDR["MSE"]), (14 + 1, ADDR["MON_STATUS"]), (18, ADDR["MON_STATUS"])]
+    stim = adapt.Stimulus(LANES, POST, 0, np.full((adc_words, LANES), 20, dtype=np.int64),
+                          np.ones(adc_words, dtype=bool), adapt.set_to_coefs(model.reset_taps(POST), 32, 0), 0,
+                          writes, reads, [])
+    stim.adc[1::4] = 10
+    result = adapt.Engine(stim).run()
+    got = {(e, a): d for e, a, d in result.reads}
+    assert got[(13, ADDR["MSE"])] == 0
+    assert got[(14, ADDR["MSE"])] == 64 + 144
+    assert got[(15, ADDR["MON_STATUS"])] == 1 and got[(18, ADDR["MON_STATUS"])] == 2
+    assert [w[0] for w in result.windows[:3]] == [1, 5, 9]
+    # 208 > 207: IRQ_STATUS.MSE at edge 14, irq after edge 15
+    assert result.irq[14] == 0 and result.irq[15] == 1
+
+
+def test_monitor_enable_falling_inside_a_window():
+    writes = {0: (ADDR["MON_CTRL"], adapt.mon_word(1, 2, 2)), 11: (ADDR["MON_CTRL"], adapt.mon_word(0, 2, 2)),
+              13: (ADDR["MON_CTRL"], adapt.mon_word(1, 2, 2))}
+    _, result, got = run(writes=writes, gear=None, reads=[(19, ADDR["MON_STATUS"]), (20, ADDR["MON_STATUS"])])
+    # words 0 and 1 are lost, word 2 sees EN 0 at edge 12, words 4 to 7 make the first window
+    assert [w[0] for w in result.windows[:2]] == [7, 11]
+    assert got[(19, ADDR["MON_STATUS"])] == 0 and got[(20, ADDR["MON_STATUS"])] == 1
+
+
+def test_error_saturates_at_255_before_the_square():
+    writes = {0: (ADDR["MON_CTRL"], adapt.mon_word(1, 0, 0))}
+    words = np.full((4, LANES), -64, dtype=np.int64)
+    # main tap alone: y = (127 * -64 + 16) >>> 5 = -254, and with L = 0 the error is y itself
+    set0 = adapt.set_to_coefs([0, 0, 127, 0, 0, 0, 0, 0], 0, 0)
+    stim = adapt.Stimulus(LANES, POST, 0, words, np.ones(4, dtype=bool), set0, 0, writes, [], [])
+    assert adapt.Engine(stim).run().windows[0][1] == 254 * 254
+    # c(-1) as well: the sum saturates y at -256 and |e| at 255
+    stim.set0 = adapt.set_to_coefs([0, 127, 127, 0, 0, 0, 0, 0], 0, 0)
+    assert adapt.Engine(stim).run().windows[0][1] == 255 * 255
+
+
+def test_settle_count_restarts_on_a_move_of_two():
+    writes = {2: (ADDR["SETTLE_CTRL"], 1), 3: (ADDR["IRQ_ENABLE"], adapt.IRQ_SETTLED)}
+    reads = [(14, ADDR["ADAPT_STATUS"]), (15, ADDR["ADAPT_STATUS"]), (16, ADDR["ADAPT_STATUS"])]
+    _, result, got = run(writes=writes, reads=reads)
+    # L 33 at edge 12 is within 1 of 32 (count 1, flag at 13), 34 at 13 is not (restart at 14)
+    assert got[(14, ADDR["ADAPT_STATUS"])] & 4 == 4
+    assert got[(15, ADDR["ADAPT_STATUS"])] & 4 == 0
+    assert got[(16, ADDR["ADAPT_STATUS"])] & 4 == 4
+    # the first rise sets IRQ_STATUS.SETTLED at edge 14, so irq is high after edge 15
+    assert result.irq[14] == 0 and result.irq[15] == 1
+
+
+def test_settle_with_still_coefficients_and_commit_restart():
+    writes = {2: (ADDR["SETTLE_CTRL"], 3), 18: (ADDR["LEVEL"], 32), 20: (ADDR["COMMIT"], 1)}
+    reads = [(15, ADDR["ADAPT_STATUS"]), (16, ADDR["ADAPT_STATUS"]), (21, ADDR["ADAPT_STATUS"]),
+             (22, ADDR["ADAPT_STATUS"]), (24, ADDR["ADAPT_STATUS"]), (25, ADDR["ADAPT_STATUS"])]
+    # MU 15 moves an integrator by 1/32768 LSB, so no coefficient moves
+    _, _, got = run(writes=writes, reads=reads, gear=(15, 15, 2048))
+    status = {e: d & 4 for (e, _), d in got.items()}
+    # counts 1, 2, 3 at edges 13, 14, 15; the commit at 20 restarts at 21; counts 1, 2, 3 at 22, 23, 24
+    assert status == {15: 0, 16: 4, 21: 4, 22: 0, 24: 0, 25: 4}
+
+
+def test_commit_with_nothing_written_changes_nothing():
+    writes = {2: (ADDR["SETTLE_CTRL"], 3), 8: (ADDR["LEVEL"], 40), 10: (ADDR["COMMIT"], 1),
+              20: (ADDR["COMMIT"], 1)}
+    reads = [(16, ADDR["ADAPT_STATUS"]), (17, ADDR["ADAPT_STATUS"]), (21, ADDR["ADAPT_STATUS"]),
+             (22, ADDR["ADAPT_STATUS"]), (30, ADDR["ADAPT_STATUS"])]
+    engine, _, got = run(writes=writes, reads=reads, gear=(15, 15, 2048))
+    status = {e: d & 4 for (e, _), d in got.items()}
+    # the commit at 10 restarts the settle count at 11, the boundaries at 12 to 14 count 1 to 3 at 13 to 15;
+    # the commit at 20 has nothing to load, so the flag stays set
+    assert status == {16: 4, 17: 4, 21: 4, 22: 4, 30: 4}
+    assert used(engine, 10, LEVEL) == 32 and all(used(engine, w, LEVEL) == 40 for w in range(11, 30))
+
+
+@pytest.mark.parametrize("before, written, first_set", [(0xFFFFFFFF, 0, 14), (0, 0xFFFFFFFF, 13)])
+def test_mse_threshold_is_taken_at_the_load_edge(before, written, first_set):
+    # W 0: every valid word is a window of one sample with e = 8, so MSE is 64. The window of word 0 loads at
+    # edge 12 and compares with the threshold seen there, which a write at edge 12 does not change yet.
+    words = 30
+    writes = {0: (ADDR["MON_CTRL"], adapt.mon_word(1, 0, 0)), 2: (ADDR["MSE_THR"], before),
+              4: (ADDR["IRQ_ENABLE"], adapt.IRQ_MSE), 12: (ADDR["MSE_THR"], written)}
+    reads = [(first_set, ADDR["IRQ_STATUS"]), (first_set + 2, ADDR["IRQ_STATUS"])]
+    stim = adapt.Stimulus(LANES, POST, 0, np.full((words, LANES), 20, dtype=np.int64), np.ones(words, dtype=bool),
+                          adapt.set_to_coefs(model.reset_taps(POST), 32, 0), 0, writes, reads, [])
+    result = adapt.Engine(stim).run()
+    got = {(e, a): d for e, a, d in result.reads}
+    assert result.windows[0][:3] == (0, 64, 12)
+    assert got[(first_set, ADDR["IRQ_STATUS"])] == 0
+    assert got[(first_set + 2, ADDR["IRQ_STATUS"])] == adapt.IRQ_MSE
+    assert result.irq.index(1) == first_set + 1
+
+
+def test_irq_is_registered_after_enable():
+    writes = {2: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(5, -5)), 30: (ADDR["IRQ_ENABLE"], adapt.IRQ_LIMIT),
+              40: (ADDR["IRQ_ENABLE"], 0)}
+    _, result, _ = run(writes=writes)
+    # the enable written at edge 30 is held after 30, so irq rises after edge 31 and falls after edge 41
+    assert result.irq[30] == 0 and result.irq[31] == 1 and result.irq[40] == 1 and result.irq[41] == 0
+
+
+def test_mlsd_words_of_switches():
+    carried = adapt.mlsd_words(0, [(101, 1), (251, 0)], 300)
+    assert np.flatnonzero(carried)[[0, -1]].tolist() == [106, 208]
+    assert not adapt.mlsd_words(0, [(301, 1), (348, 0)], 400).any()
+
+
+def test_shared_constants_follow_the_include_files():
+    assert (adapt.MU_FAST_RESET, adapt.MU_SLOW_RESET, adapt.FAST_SETS_RESET) == (4, 8, 2048)
+    assert (adapt.FRAC, adapt.LAT_UPDATE, adapt.LAT_MSE, adapt.LAT_DISAGREE) == (15, 11, 12, 44)
+    assert (ADDR["LIMIT0"], ADDR["MON_STATUS"]) == (0x0C0, 0x08C)
+
+
+@pytest.mark.parametrize("name", ["adapt_commit", "adapt_limits"])
+def test_scenario_lines_follow_the_format(name):
+    from . import adapt_cases, channels, gen_cases
+    case = adapt_cases.specs(channels.read(), gen_cases.channel_words, 3)[name]()
+    lines = case.header()
+    keys = {line.split()[0] for line in lines if not line.startswith("#")}
+    assert {"adapt", "mode", "set", "apb", "eset", "irq"} <= keys
+    edges = [int(line.split()[1]) for line in lines if line.startswith("apb ")]
+    assert edges == sorted(edges) and min(edges) >= 0
+    assert all(second - first >= 2 for first, second in zip(edges, edges[1:]))
+    eset = [line.split() for line in lines if line.startswith("eset ")]
+    assert eset[0][1] == "0" and all(len(e) == 2 + case.post + 3 + 2 for e in eset)
+
+
+def test_access_placement_keeps_two_edges_between_accesses():
+    from .adapt_cases import Access
+    access = Access()
+    assert [access.write(10, "MODE", 0), access.read(11, "MODE"), access.read(9, "STATUS")] == [10, 12, 14]
+    assert access.commit_set(20, adapt.reset_coefs(), POST) == 40
+
+
+def test_case_writer_refuses_accesses_one_edge_apart():
+    from .adapt_cases import Access, AdaptCase, reset_set
+    access = Access()
+    access.write(0, "ADAPT_CTRL", adapt.ctrl_word(1, 0))
+    access.writes[1] = (ADDR["MON_CTRL"], adapt.mon_word(1, 2, 2))
+    words = 20
+    adc = np.full((words, LANES), 20, dtype=np.int64)
+    case = AdaptCase("close", LANES, POST, 0, reset_set(POST), adc, np.ones(words, dtype=bool),
+                     np.full((words, LANES), 2, dtype=np.int64), 0, access)
+    with pytest.raises(AssertionError, match="edges 0 and 1"):
+        case.header()
