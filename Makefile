@@ -244,7 +244,7 @@ clean:
 
 # BATAAN-EQ
 BEQ_BUILDS  := default no_mlsd lanes16
-BEQ_OPTIONS := LANES=24 LANES=128 MLSD=2 FFE_POST=1 FFE_POST=9
+BEQ_OPTIONS := LANES=0 LANES=24 LANES=128 MLSD=2 FFE_POST=1 FFE_POST=9
 BEQ         := $(BUILD)/beq
 BEQ_SIM_RANDOM_INIT = $(subst blt_top,beq_top,$(SIM_RANDOM_INIT))
 
@@ -279,6 +279,22 @@ test-beq-model:
 beq-cases:
 	$(PYTHON) dv/eqmodel/gen_cases.py $(BEQ)/cases
 
+# The adaptation target on the model, and the study of formats and update
+# rules behind its miss. Both rewrite their tables in dv/tests/cases/eq and
+# stay out of CI (about 3 and 7 minutes).
+# Every legal value of each build option elaborates in the simulator, and
+# every illegal one stops it with an error naming the option.
+.PHONY: check-beq-options
+check-beq-options:
+	SIM_RUN="$(SIM_RUN_ONCE)" bash dv/tests/beq_check_options.sh $(BEQ)/options
+
+.PHONY: adapt-target adapt-study
+adapt-target:
+	$(PYTHON) dv/eqmodel/adapt_target.py --write
+
+adapt-study:
+	$(PYTHON) dv/eqmodel/adapt_study.py --write
+
 check-beq-header:
 	$(PYTHON) dv/tests/beq_check_header.py
 
@@ -302,12 +318,12 @@ SUITE_BEQ_TOP  = dv/tests/beq_tests.list:$(BEQ)/top:rtl/beq_default.f,dv/tb/beq_
 
 TEST_SUITES  += $(SUITE_BEQ_UNIT) $(SUITE_BEQ_TOP)
 TEST_TARGETS += test-beq-model check-beq-header
-CI_TARGETS   += $(addprefix lint-beq-,$(BEQ_BUILDS)) lint-beq-options $(addprefix elab-beq-,$(BEQ_BUILDS)) \
+CI_TARGETS   += $(addprefix lint-beq-,$(BEQ_BUILDS)) lint-beq-options check-beq-options $(addprefix elab-beq-,$(BEQ_BUILDS)) \
                 mutants-beq-table
 CI_FIRST     += beq-cases
 
 lint: lint-beq
-elab: elab-beq
+elab: elab-beq check-beq-options
 test: beq-cases
 
 # The mutant rows without remaking the cases, for the pool.

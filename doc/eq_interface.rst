@@ -302,8 +302,11 @@ until the coefficient's next update clamps it.
 edges. The update edge of an adaptation word is an adaptation boundary when
 the count before it plus one is at least ``U = 2^ADAPT_CTRL.U_LOG2``; the
 counter then returns to 0, and otherwise adds one. At an adaptation boundary
-every adapted coefficient, masked or not, loads ``floor(I'/2^F)`` into its
-active register, unless a commit or coefficient reset at that edge loads it.
+every adapted coefficient, masked or not, loads the floor of its integrator
+after the edge over ``2^F`` (``I'`` where updated, ``I`` where masked) into
+its active register, unless a commit or coefficient reset at that edge loads
+it. A masked integrator is not clamped, so limits written while a
+coefficient is masked apply from its next unmasked update.
 
 *Gears.* A fast-set counter counts adaptation boundaries up to FAST_SETS.
 The update at edge ``u`` takes the gear that logic sees at edge ``u - 1``:
@@ -326,7 +329,8 @@ Monitors
 The monitors measure the sampled lanes of the adaptation: the mean-squared
 error estimate, the DFE/MLSD disagreement and the settled flag.
 
-*Windows.* MON_CTRL.EN starts the monitor. At edge ``n + 10`` the monitor
+*Windows.* MON_CTRL.EN starts the monitor. Its word count is control
+state and counts outside the monitor's clock gate. At edge ``n + 10`` the monitor
 takes word ``n``: if EN is 0 (as seen by logic at that edge) its word count
 returns to 0; otherwise a valid word takes the position ``q`` = count mod
 ``2^P`` and the count adds one, where ``W`` = MON_CTRL.WIN_LOG2 and ``P`` is
@@ -410,13 +414,21 @@ threshold compare          ``beq_gate_thr``      at every edge at which CTRL.THR
                                                  the two edges before, is 1
 =========================  ====================  ==========================================
 
-The targets: ``beq_gate_mlsd`` is 0 in every cycle in DFE mode outside a
-switch, and ``beq_gate_adapt`` is 0 in every cycle from 12 edges after the
-last adaptation word, while no commit or coefficient reset is written.
+The value of a net in the cycle that ends at edge ``m`` enables the loads at
+``m``. ``beq_gate_adapt`` may be 1 there only if an adaptation word was
+sampled at an edge from ``m - 11`` to ``m``, or a commit or coefficient
+reset completes at ``m``. ``beq_gate_mon`` may be 1 only for a window word
+``n`` with ``n + 10 <= m <= n + 44``, at a settle edge or at an edge where
+MON_CTRL.EN changes. The targets: ``beq_gate_mlsd`` is 0 in every cycle in
+DFE mode outside a switch, and ``beq_gate_adapt`` is 0 in every cycle from
+12 edges after the last adaptation word, except in the cycle that ends at a
+commit or coefficient reset edge.
 
 For the coefficient checks the testbench reads the active set at the FFE's
 input under the nets ``beq_coef_taps``, ``beq_coef_level`` and
-``beq_coef_h1`` of ``beq_top`` (packed as the TAP, LEVEL and H1 fields).
+``beq_coef_h1`` of ``beq_top``. ``beq_coef_taps`` has ``8·(FFE_POST + 3)``
+bits with ``c(j)`` at ``[8(j+2)+7 : 8(j+2)]``, and each net holds the active
+register after the edge.
 
 Registers
 ---------
@@ -430,7 +442,8 @@ is 1 for an access to an unmapped offset (a read returns 0 and a write does
 nothing), for a write to a read-only register (which does nothing) and for a
 refused write as given above. A write takes effect at the edge of its access
 phase, and logic that reads the register sees the new value from the next
-cycle. Unlisted bits read 0. Taps that the build does not have, their
+cycle. A read returns the value that the register holds in its access phase,
+after the edge before the one that completes it. Unlisted bits read 0. Taps that the build does not have, their
 LIMIT words and their bits of ADAPT_MASK and LIMIT_FLAGS read 0 and ignore
 writes without an error. A W1C bit clears where a write has a 1 and keeps its
 value where the write has a 0.

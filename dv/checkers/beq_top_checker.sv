@@ -6,6 +6,8 @@ module beq_top_checker #(
     input logic                      rx_clk,
     input logic                      rx_rst_n,
     input logic                      beq_rst_sync_n,
+    input logic                      adc_valid,
+    input logic                      adapt_freeze,
     input logic                      dfe_valid,
     input logic                      pcs_valid,
     input logic                      psel,
@@ -17,9 +19,13 @@ module beq_top_checker #(
     input logic                      pready,
     input logic                      pslverr,
     input logic                      irq,
-    input logic [8*(FFE_POST+3)-1:0] beq_reg_coef_taps,
-    input logic [               7:0] beq_reg_coef_level,
-    input logic [               7:0] beq_reg_coef_h1,
+    input logic [8*(FFE_POST+3)-1:0] beq_coef_taps,
+    input logic [               7:0] beq_coef_level,
+    input logic [               7:0] beq_coef_h1,
+    input logic                      beq_gate_mlsd,
+    input logic                      beq_gate_adapt,
+    input logic                      beq_gate_mon,
+    input logic                      beq_gate_thr,
     input logic                      beq_reg_thr_enable,
     input logic                      beq_reg_mode_request,
     input logic                      beq_out_mlsd_enable,
@@ -34,33 +40,51 @@ module beq_top_checker #(
   localparam int NTAPS = FFE_POST + BEQ_FFE_PRE + 1;
   localparam int COEFS = NTAPS + 2;  // taps, then L, then h1
   localparam int MLSD_LAG = BEQ_LAT_DATA_MLSD - BEQ_LAT_DFE;
+  localparam int SWITCH_TO_MLSD_LAST = BEQ_SWITCH_FILL + BEQ_LAT_GAP;  // in progress to e + 46
+  localparam int SWITCH_TO_DFE_LAST = BEQ_LAT_GAP - 1;  // in progress to e + 31
+  localparam int MON_TAIL = BEQ_LAT_DISAGREE - BEQ_LAT_MON;  // monitor edge to the last result edge
+  localparam int ADAPT_HISTORY = BEQ_LAT_UPDATE + 1;
 
   wire        rst_n = beq_rst_sync_n;
   wire        access = psel && penable && pready;
   wire [11:0] offset = {paddr[11:2], 2'b00};
-  wire        write_done = access && pwrite && !pslverr;
-  wire        commit_done = write_done && offset == BEQ_REG_COMMIT && pwdata[0];
 
   wire [BEQ_COEF_W*NTAPS+BEQ_LEVEL_W+BEQ_H1_W-1:0] coef_set = {
-    beq_reg_coef_h1, beq_reg_coef_level, beq_reg_coef_taps
+    beq_coef_h1, beq_coef_level, beq_coef_taps
   };
 
   // ADDRESS MAP
   function automatic bit mapped(logic [11:0] address);
     case (address)
-      BEQ_REG_ID, BEQ_REG_BUILD, BEQ_REG_CTRL, BEQ_REG_MODE, BEQ_REG_STATUS,
-      BEQ_REG_DROP_COUNT, BEQ_REG_COMMIT, BEQ_REG_LEVEL, BEQ_REG_H1:
+      BEQ_REG_ID, BEQ_REG_BUILD, BEQ_REG_CTRL, BEQ_REG_MODE, BEQ_REG_STATUS, BEQ_REG_DROP_COUNT,
+      BEQ_REG_COMMIT, BEQ_REG_ADAPT_CTRL, BEQ_REG_ADAPT_GEAR, BEQ_REG_ADAPT_MASK,
+      BEQ_REG_ADAPT_STATUS, BEQ_REG_LIMIT_FLAGS, BEQ_REG_SETTLE_CTRL, BEQ_REG_MON_CTRL,
+      BEQ_REG_LEVEL, BEQ_REG_H1, BEQ_REG_IRQ_STATUS, BEQ_REG_IRQ_ENABLE, BEQ_REG_MSE,
+      BEQ_REG_DISAGREE, BEQ_REG_MSE_THR, BEQ_REG_MON_STATUS:
       return 1;
-      default: return address >= BEQ_REG_TAP0 && address < BEQ_REG_TAP0 + 12'(4 * BEQ_MAX_TAPS);
+      default:
+      return (address >= BEQ_REG_TAP0 && address < BEQ_REG_TAP0 + 12'(4 * BEQ_MAX_TAPS)) ||
+          (address >= BEQ_REG_LIMIT0 && address < BEQ_REG_LIMIT0 + 12'(4 * BEQ_COEFS));
     endcase
   endfunction
 
   function automatic bit read_only(logic [11:0] address);
-    return address == BEQ_REG_ID || address == BEQ_REG_BUILD || address == BEQ_REG_STATUS;
+    case (address)
+      BEQ_REG_ID, BEQ_REG_BUILD, BEQ_REG_STATUS, BEQ_REG_ADAPT_STATUS, BEQ_REG_MSE,
+      BEQ_REG_DISAGREE, BEQ_REG_MON_STATUS:
+      return 1;
+      default: return 0;
+    endcase
   endfunction
 
   wire expect_error = !mapped(offset) || (pwrite && read_only(offset)) ||
       (pwrite && MLSD == 0 && offset == BEQ_REG_MODE && pwdata[0]);
+
+  // The models follow the writes that the specification accepts, so that a
+  // wrong PSLVERR is reported once and does not also derail them.
+  wire write_done = access && pwrite && !expect_error;
+  wire commit_now = write_done && offset == BEQ_REG_COMMIT && pwdata[BEQ_COMMIT_GO];
+  wire coef_reset_now = write_done && offset == BEQ_REG_COMMIT && pwdata[BEQ_COMMIT_RESET];
 
   // APB RESPONSE
   assert property (@(posedge rx_clk) !rx_rst_n |-> !pready)
@@ -99,6 +123,9 @@ module beq_top_checker #(
   assert property (@(posedge rx_clk) !rst_n && reset_edges > 0 |-> !dfe_valid && !pcs_valid)
   else $error("beq: a valid output high in reset");
 
+  assert property (@(posedge rx_clk) !rst_n && reset_edges > 0 |-> !irq)
+  else $error("beq: irq high in reset");
+
   assert property (@(posedge rx_clk) disable iff (!rst_n) !$isunknown(
       {pready, pslverr, irq, dfe_valid, pcs_valid}
   ))
@@ -107,6 +134,10 @@ module beq_top_checker #(
   assert property (@(posedge rx_clk) disable iff (!rst_n) !$isunknown(
       {
         coef_set,
+        beq_gate_mlsd,
+        beq_gate_adapt,
+        beq_gate_mon,
+        beq_gate_thr,
         beq_reg_thr_enable,
         beq_reg_mode_request,
         beq_out_mlsd_enable,
@@ -117,14 +148,84 @@ module beq_top_checker #(
   ))
   else $error("beq: unknown control state");
 
-  assert property (@(posedge rx_clk) !irq)
-  else $error("beq: irq asserted");
+  // REGISTERS FOLLOWED FROM THE APB
+  logic                    adapt_enable;
+  logic [BEQ_COEFS-1:0]    adapt_mask;
+  logic [15:0]             limit          [BEQ_COEFS];
+  logic                    mode_register;
+  logic                    thr_enable;
+  logic                    mon_enable;
+  logic [BEQ_WIN_W-1:0]    win_log2;
+  logic [BEQ_WIN_W-1:0]    period_log2;
+  logic [BEQ_IRQS-1:0]     irq_enable;
+
+  function automatic bit adapted(int c);
+    return c != BEQ_FFE_PRE && (c < NTAPS || c == BEQ_COEF_L || c == BEQ_COEF_H1);
+  endfunction
+
+  function automatic logic [15:0] limit_reset(int c);
+    if (!adapted(c)) return 16'd0;
+    return c == BEQ_COEF_L ? BEQ_LIMIT_UNSIGNED_RESET : BEQ_LIMIT_SIGNED_RESET;
+  endfunction
+
+  always @(posedge rx_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_enable  <= 1'b0;
+      adapt_mask    <= '0;
+      mode_register <= MLSD != 0;
+      thr_enable    <= 1'b1;
+      mon_enable    <= 1'b0;
+      win_log2      <= BEQ_MON_WIN_RESET;
+      period_log2   <= BEQ_MON_PERIOD_RESET;
+      irq_enable    <= '0;
+      for (int c = 0; c < BEQ_COEFS; c++) limit[c] <= limit_reset(c);
+    end else if (write_done) begin
+      case (offset)
+        BEQ_REG_ADAPT_CTRL: adapt_enable <= pwdata[BEQ_ADAPT_EN];
+        BEQ_REG_MODE:       mode_register <= pwdata[0];
+        BEQ_REG_CTRL:       thr_enable <= pwdata[BEQ_CTRL_THR_EN];
+        BEQ_REG_IRQ_ENABLE: irq_enable <= pwdata[BEQ_IRQS-1:0];
+        BEQ_REG_MON_CTRL: begin
+          mon_enable  <= pwdata[BEQ_MON_EN];
+          win_log2    <= pwdata[BEQ_MON_WIN_LSB+:BEQ_WIN_W];
+          period_log2 <= pwdata[BEQ_MON_PERIOD_LSB+:BEQ_WIN_W];
+        end
+        BEQ_REG_ADAPT_MASK:
+        for (int c = 0; c < BEQ_COEFS; c++) adapt_mask[c] <= adapted(c) && pwdata[c];
+        default:
+        for (int c = 0; c < BEQ_COEFS; c++)
+          if (offset == BEQ_REG_LIMIT0 + 12'(4 * c) && adapted(c)) limit[c] <= pwdata[15:0];
+      endcase
+    end
+  end
+
+  // ADAPTATION WORDS
+  // Bit k, as sampled at edge m, tells whether word m - 1 - k was an
+  // adaptation word, so bit 10 marks the update edge m.
+  wire                      adapt_word_now = adc_valid && !adapt_freeze && adapt_enable;
+  logic [ADAPT_HISTORY-1:0] adapt_history;
+  logic                     commit_before;  // commit or coefficient reset at the previous edge
+
+  always @(posedge rx_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_history <= '0;
+      commit_before <= 1'b0;
+    end else begin
+      adapt_history <= {adapt_history[ADAPT_HISTORY-2:0], adapt_word_now};
+      commit_before <= commit_now || coef_reset_now;
+    end
+  end
+
+  wire update_now = adapt_history[BEQ_LAT_UPDATE-1];
 
   // COEFFICIENT SET
-  // Shadow, written flags and active set rebuilt from the APB writes.
+  // Shadow, written flags and active set rebuilt from the APB writes. An
+  // adapted coefficient is known exactly until an adaptation update, and
+  // again from its next commit or coefficient reset.
   logic [7:0] shadow   [COEFS];
   logic [7:0] active   [COEFS];
   logic       written  [COEFS];
+  logic       known    [COEFS];
   logic [7:0] reset_set[COEFS];
 
   always_comb begin
@@ -133,6 +234,13 @@ module beq_top_checker #(
     reset_set[NTAPS]       = BEQ_LEVEL_RESET;
     reset_set[NTAPS+1]     = BEQ_H1_RESET;
   end
+
+  // Coefficient index of position c of the local set.
+  function automatic int global_index(int c);
+    if (c == NTAPS) return BEQ_COEF_L;
+    if (c == NTAPS + 1) return BEQ_COEF_H1;
+    return c;
+  endfunction
 
   function automatic int coef_index(logic [11:0] address);
     if (address == BEQ_REG_LEVEL) return NTAPS;
@@ -147,27 +255,216 @@ module beq_top_checker #(
         shadow[c]  <= reset_set[c];
         active[c]  <= reset_set[c];
         written[c] <= 1'b0;
+        known[c]   <= 1'b1;
       end
-    end else if (write_done && coef_index(offset) >= 0) begin
-      shadow[coef_index(offset)]  <= pwdata[7:0];
-      written[coef_index(offset)] <= 1'b1;
-    end else if (commit_done) begin
+    end else if (coef_reset_now) begin
       for (int c = 0; c < COEFS; c++) begin
-        if (written[c]) active[c] <= shadow[c];
+        shadow[c]  <= reset_set[c];
+        active[c]  <= reset_set[c];
         written[c] <= 1'b0;
+        known[c]   <= 1'b1;
+      end
+    end else begin
+      for (int c = 0; c < COEFS; c++) begin
+        if (commit_now && written[c]) begin
+          active[c] <= shadow[c];
+          known[c]  <= 1'b1;
+        end else if (update_now && c != BEQ_FFE_PRE) begin
+          known[c] <= 1'b0;
+        end
+      end
+      if (write_done && coef_index(offset) >= 0) begin
+        shadow[coef_index(offset)]  <= pwdata[7:0];
+        written[coef_index(offset)] <= 1'b1;
+      end else if (commit_now) begin
+        for (int c = 0; c < COEFS; c++) written[c] <= 1'b0;
       end
     end
   end
 
-  logic [$bits(coef_set)-1:0] expect_set;
+  logic [COEFS-1:0] set_mismatch;
 
-  always_comb for (int c = 0; c < COEFS; c++) expect_set[8*c+:8] = active[c];
+  always_comb
+    for (int c = 0; c < COEFS; c++) set_mismatch[c] = known[c] && coef_set[8*c+:8] != active[c];
 
-  assert property (@(posedge rx_clk) disable iff (!rst_n) coef_set == expect_set)
-  else $error("beq: active coefficient set 0x%h, expected 0x%h", coef_set, expect_set);
+  assert property (@(posedge rx_clk) disable iff (!rst_n) set_mismatch == '0)
+  else $error("beq: active coefficient set 0x%h differs from the written set in coefficients 0x%h",
+              $sampled(coef_set), $sampled(set_mismatch));
 
-  assert property (@(posedge rx_clk) disable iff (!rst_n) $changed(coef_set) |-> $past(commit_done))
-  else $error("beq: coefficient set changed outside a COMMIT access");
+  // The set changes only at an edge that can be a set boundary.
+  logic may_change;
+
+  always @(posedge rx_clk or negedge rst_n)
+    if (!rst_n) may_change <= 1'b0;
+    else may_change <= commit_now || coef_reset_now || update_now;
+
+  assert property (@(posedge rx_clk) disable iff (!rst_n) $changed(coef_set) |-> may_change)
+  else $error("beq: coefficient set changed at an edge without a commit, coefficient reset or update");
+
+  // LIMITS
+  // A coefficient that moved at an update edge, unmasked and not loaded by a
+  // commit there, lies within the limits that logic saw at that edge.
+  logic [7:0]       coef_before   [COEFS];
+  logic [15:0]      limit_before  [COEFS];
+  logic             checked_before[COEFS];
+  logic [COEFS-1:0] limit_violation;
+
+  always @(posedge rx_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < COEFS; c++) begin
+        coef_before[c]    <= reset_set[c];
+        limit_before[c]   <= '0;
+        checked_before[c] <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < COEFS; c++) begin
+        coef_before[c]    <= coef_set[8*c+:8];
+        limit_before[c]   <= limit[global_index(c)];
+        checked_before[c] <= adapted(global_index(c)) && !adapt_mask[global_index(c)] &&
+            !coef_reset_now && !(commit_now && written[c]);
+      end
+    end
+  end
+
+  function automatic bit inside_limits(int c, logic [7:0] value, logic [15:0] limits);
+    int v, lo, hi;
+    if (c == NTAPS) begin
+      v  = int'(value);
+      lo = int'(limits[7:0]);
+      hi = int'(limits[15:8]);
+    end else begin
+      v  = int'($signed(value));
+      lo = int'($signed(limits[7:0]));
+      hi = int'($signed(limits[15:8]));
+    end
+    // crossed limits: the lower one wins
+    return lo > hi ? v == lo : v >= lo && v <= hi;
+  endfunction
+
+  always_comb
+    for (int c = 0; c < COEFS; c++)
+      limit_violation[c] = checked_before[c] && coef_set[8*c+:8] != coef_before[c] &&
+          !inside_limits(c, coef_set[8*c+:8], limit_before[c]);
+
+  assert property (@(posedge rx_clk) disable iff (!rst_n) limit_violation == '0)
+  else $error("beq: adapted coefficients 0x%h outside their limits (set 0x%h)", $sampled(limit_violation),
+              $sampled(coef_set));
+
+  // INTERRUPT
+  // irq after edge m + 1 is the OR of IRQ_STATUS and IRQ_ENABLE after edge m.
+  logic [BEQ_IRQS-1:0] irq_enable_before;
+
+  always @(posedge rx_clk or negedge rst_n)
+    if (!rst_n) irq_enable_before <= '0;
+    else irq_enable_before <= irq_enable;
+
+  assert property (@(posedge rx_clk) disable iff (!rst_n) irq_enable_before == '0 |-> !irq)
+  else $error("beq: irq high with IRQ_ENABLE 0 at the edge before");
+
+  // MODE IN USE
+  logic mode_in_use;
+  int   switch_left;  // edges of the running switch still to come
+
+  wire  switch_now = switch_left == 0 && mode_register != mode_in_use;
+  wire  steady_dfe = !switch_now && switch_left == 0 && mode_in_use == BEQ_MODE_DFE;
+
+  always @(posedge rx_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_in_use <= MLSD != 0;
+      switch_left <= 0;
+    end else if (switch_now) begin
+      mode_in_use <= mode_register;
+      switch_left <= mode_register == BEQ_MODE_MLSD ? SWITCH_TO_MLSD_LAST : SWITCH_TO_DFE_LAST;
+    end else if (switch_left > 0) begin
+      switch_left <= switch_left - 1;
+    end
+  end
+
+  // MONITOR WINDOWS
+  // The monitor takes word n at edge n + 10. A window word may load the
+  // monitors from then to its last result edge, DISAGREE at n + 44.
+  logic [BEQ_LAT_MON-1:0] valid_history;
+  logic [31:0]            mon_count;
+  logic                   mon_enable_before;
+  int                     mon_left;
+
+  wire  [31:0]            mon_period = 32'd1 << (period_log2 > win_log2 ? period_log2 : win_log2);
+  wire                    mon_take = mon_enable && valid_history[BEQ_LAT_MON-1];
+  wire                    window_word_now = mon_take && (mon_count & (mon_period - 1)) < (32'd1 << win_log2);
+
+  always @(posedge rx_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_history     <= '0;
+      mon_count         <= '0;
+      mon_enable_before <= 1'b0;
+      mon_left          <= 0;
+    end else begin
+      valid_history     <= {valid_history[BEQ_LAT_MON-2:0], adc_valid};
+      mon_enable_before <= mon_enable;
+      if (!mon_enable) mon_count <= '0;
+      else if (mon_take) mon_count <= mon_count + 1;
+      if (window_word_now) mon_left <= MON_TAIL;
+      else if (mon_left > 0) mon_left <= mon_left - 1;
+    end
+  end
+
+  // GATED GROUPS
+  // Each enable is judged by its value before the edge at which it loads.
+  logic [1:0] thr_enable_before;
+
+  always @(posedge rx_clk or negedge rst_n)
+    if (!rst_n) thr_enable_before <= 2'b11;
+    else thr_enable_before <= {thr_enable_before[0], thr_enable};
+
+  wire adapt_allowed = adapt_word_now || |adapt_history[BEQ_LAT_UPDATE-1:0] || commit_now || coef_reset_now;
+  wire mon_allowed = window_word_now || mon_left > 0 || mon_enable != mon_enable_before ||
+      adapt_history[BEQ_LAT_UPDATE] || commit_before;
+  wire thr_allowed = thr_enable || |thr_enable_before;
+
+  assert property (@(posedge rx_clk) disable iff (!rst_n) steady_dfe |-> !beq_gate_mlsd)
+  else $error("beq: MLSD enable high in DFE mode outside a switch");
+
+  assert property (@(posedge rx_clk) disable iff (!rst_n) !adapt_allowed |-> !beq_gate_adapt)
+  else $error("beq: adaptation enable high 12 edges after the last adaptation word, without a commit");
+
+  assert property (@(posedge rx_clk) disable iff (!rst_n) !mon_allowed |-> !beq_gate_mon)
+  else $error("beq: monitor enable high outside a window and its results");
+
+  assert property (@(posedge rx_clk) disable iff (!rst_n) !thr_allowed |-> !beq_gate_thr)
+  else $error("beq: threshold enable high with THR_EN cleared");
+
+  // POWER COUNTS
+  // Read by the tests: cycles of each condition and how many of them had the
+  // group's enable high.
+  longint dfe_cycles = 0;
+  longint dfe_mlsd_on = 0;
+  longint adapt_idle_cycles = 0;
+  longint adapt_idle_on = 0;
+  longint mon_idle_cycles = 0;
+  longint mon_idle_on = 0;
+  longint thr_off_cycles = 0;
+  longint thr_off_on = 0;
+
+  always @(posedge rx_clk) begin
+    if (rst_n) begin
+      if (steady_dfe) begin
+        dfe_cycles <= dfe_cycles + 1;
+        if (beq_gate_mlsd) dfe_mlsd_on <= dfe_mlsd_on + 1;
+      end
+      if (!adapt_allowed) begin
+        adapt_idle_cycles <= adapt_idle_cycles + 1;
+        if (beq_gate_adapt) adapt_idle_on <= adapt_idle_on + 1;
+      end
+      if (!mon_allowed) begin
+        mon_idle_cycles <= mon_idle_cycles + 1;
+        if (beq_gate_mon) mon_idle_on <= mon_idle_on + 1;
+      end
+      if (!thr_allowed) begin
+        thr_off_cycles <= thr_off_cycles + 1;
+        if (beq_gate_thr) thr_off_on <= thr_off_on + 1;
+      end
+    end
+  end
 
   // DROP COUNTER
   logic [31:0] drop_count;
@@ -223,25 +520,25 @@ module beq_top_checker #(
   logic [31:0] dropped_words;
   logic        drop_seen;
   logic [31:0] dfe_words_delay[MLSD_LAG+1];
-  logic        steady_dfe;
-  logic        steady_mlsd;
+  logic        steady_dfe_out;
+  logic        steady_mlsd_out;
 
   always @(posedge rx_clk or negedge rst_n) begin
     if (!rst_n) begin
-      dfe_words     <= '0;
-      pcs_words     <= '0;
-      dropped_words <= '0;
-      drop_seen     <= 1'b0;
-      steady_dfe    <= 1'b0;
-      steady_mlsd   <= 1'b0;
+      dfe_words       <= '0;
+      pcs_words       <= '0;
+      dropped_words   <= '0;
+      drop_seen       <= 1'b0;
+      steady_dfe_out  <= 1'b0;
+      steady_mlsd_out <= 1'b0;
       for (int d = 0; d <= MLSD_LAG; d++) dfe_words_delay[d] <= '0;
     end else begin
-      dfe_words     <= dfe_words + dfe_valid;
-      pcs_words     <= pcs_words + pcs_valid;
-      drop_seen     <= beq_out_drop_word;
-      dropped_words <= dropped_words + drop_seen;
-      steady_dfe    <= beq_out_mode_in_use == BEQ_MODE_DFE && !beq_out_switch_busy;
-      steady_mlsd   <= beq_out_mode_in_use == BEQ_MODE_MLSD && !beq_out_switch_busy;
+      dfe_words       <= dfe_words + dfe_valid;
+      pcs_words       <= pcs_words + pcs_valid;
+      drop_seen       <= beq_out_drop_word;
+      dropped_words   <= dropped_words + drop_seen;
+      steady_dfe_out  <= beq_out_mode_in_use == BEQ_MODE_DFE && !beq_out_switch_busy;
+      steady_mlsd_out <= beq_out_mode_in_use == BEQ_MODE_MLSD && !beq_out_switch_busy;
       dfe_words_delay[1] <= dfe_words;
       for (int d = 2; d <= MLSD_LAG; d++) dfe_words_delay[d] <= dfe_words_delay[d-1];
     end
@@ -256,11 +553,11 @@ module beq_top_checker #(
   else $error("beq: a word neither delivered nor dropped (lost word)");
 
   assert property (@(posedge rx_clk) disable iff (!rst_n)
-      steady_dfe |-> out_words == dfe_words_delay[1])
+      steady_dfe_out |-> out_words == dfe_words_delay[1])
   else $error("beq: DFE mode word count %0d, expected %0d", out_words, dfe_words_delay[1]);
 
   assert property (@(posedge rx_clk) disable iff (!rst_n)
-      steady_mlsd |-> out_words == dfe_words_delay[MLSD_LAG])
+      steady_mlsd_out |-> out_words == dfe_words_delay[MLSD_LAG])
   else $error("beq: MLSD mode word count %0d, expected %0d", out_words, dfe_words_delay[MLSD_LAG]);
 
 endmodule

@@ -5,6 +5,8 @@ module beq_case_reader #(
   parameter int FFE_POST = 5
 );
 
+  `include "beq_regs.vh"
+
   localparam int TAPS = FFE_POST + 3;
   localparam int SET_FIELDS = TAPS + 2;  // taps, L, h1
 
@@ -15,6 +17,12 @@ module beq_case_reader #(
   int    code = 0;
   bit    have_code = 0;
   int    viterbi_errors = -1;                 // whole-record Viterbi, gain cases only
+  bit    adapt = 0;                           // active set and irq checked at every edge
+  int    mode = -1;                           // MODE before word 0, -1 where the case leaves it open
+  bit    check_mlsd = 1;                      // 0: mlsd_dec not computed, DFE mode only
+  real   mmse = -1.0;                         // floating-point MMSE, y LSB squared per symbol
+  int    target_log2 = -1;                    // MSE window of the convergence target, 2^W words
+  int    target_edge = -1;                    // edge of the MSE read the target judges
 
   // WORDS
   logic [7*LANES-1:0] adc[$];
@@ -28,6 +36,20 @@ module beq_case_reader #(
   // COEFFICIENT SETS
   int set_word[$];
   int set_field[$];  // SET_FIELDS values a set: c(-2) .. c(+FFE_POST), L, h1
+
+  // EXPECTED ACTIVE SETS, IRQ LEVELS
+  int eset_word[$];
+  int eset_field[$];  // SET_FIELDS values an expected set
+  int irq_edge[$];
+  bit irq_value[$];
+
+  // STIMULI AT EXACT EDGES
+  int          apb_edge[$];
+  bit          apb_write[$];
+  logic [11:0] apb_addr[$];
+  logic [31:0] apb_data[$];
+  int          freeze_word[$];
+  bit          freeze_value[$];
 
   function automatic int words();
     return adc.size();
@@ -49,6 +71,52 @@ module beq_case_reader #(
     return set_field[set * SET_FIELDS + TAPS + 1];
   endfunction
 
+  function automatic int eset_tap(int index, int tap);
+    return eset_field[index * SET_FIELDS + tap];
+  endfunction
+
+  function automatic int eset_level(int index);
+    return eset_field[index * SET_FIELDS + TAPS];
+  endfunction
+
+  function automatic int eset_h1(int index);
+    return eset_field[index * SET_FIELDS + TAPS + 1];
+  endfunction
+
+  // Expected set of word w, an index into the eset lines.
+  function automatic int eset_of(int w);
+    int index = 0;
+    for (int i = 0; i < eset_word.size() && eset_word[i] <= w; i++) index = i;
+    return index;
+  endfunction
+
+  function automatic bit irq_at(int e);
+    bit level = 1'b0;
+    for (int i = 0; i < irq_edge.size() && irq_edge[i] <= e; i++) level = irq_value[i];
+    return level;
+  endfunction
+
+  function automatic bit freeze_at(int w);
+    bit level = 1'b0;
+    for (int i = 0; i < freeze_word.size() && freeze_word[i] <= w; i++) level = freeze_value[i];
+    return level;
+  endfunction
+
+  // Last case edge with an expected result: the last word, access, set or
+  // irq change.
+  function automatic int last_edge();
+    int last = adc.size() - 1;
+    if (eset_word.size() > 0 && eset_word[$] > last) last = eset_word[$];
+    if (apb_edge.size() > 0 && apb_edge[$] > last) last = apb_edge[$];
+    if (irq_edge.size() > 0 && irq_edge[$] > last) last = irq_edge[$];
+    return last;
+  endfunction
+
+  function automatic int apb_read_at(int e);
+    foreach (apb_edge[i]) if (apb_edge[i] == e && !apb_write[i]) return i;
+    return -1;
+  endfunction
+
   function automatic int valid_words();
     int count = 0;
     foreach (valid[i]) if (valid[i]) count++;
@@ -56,19 +124,20 @@ module beq_case_reader #(
   endfunction
 
   // TOKENS
+  function automatic bit is_space(byte c);
+    return c == 8'd32 || c == 8'd9 || c == 8'd10 || c == 8'd13;
+  endfunction
+
   function automatic void split(input string line, output string tokens[$]);
-    string token = "";
+    int i = 0;
     tokens.delete();
-    for (int i = 0; i < line.len(); i++) begin
-      byte c = line[i];
-      if (c == 8'd32 || c == 8'd9 || c == 8'd10 || c == 8'd13) begin
-        if (token.len() > 0) tokens.push_back(token);
-        token = "";
-      end else begin
-        token = {token, string'(c)};
-      end
+    while (i < line.len()) begin
+      int first;
+      while (i < line.len() && is_space(line[i])) i++;
+      first = i;
+      while (i < line.len() && !is_space(line[i])) i++;
+      if (i > first) tokens.push_back(line.substr(first, i - 1));
     end
-    if (token.len() > 0) tokens.push_back(token);
   endfunction
 
   function automatic bit is_hex(string token, int bits);
@@ -78,6 +147,44 @@ module beq_case_reader #(
       if (!((c >= "0" && c <= "9") || (c >= "a" && c <= "f") || (c >= "A" && c <= "F"))) return 0;
     end
     return 1;
+  endfunction
+
+  function automatic bit is_short_hex(string token, int digits);
+    if (token.len() == 0 || token.len() > digits) return 0;
+    for (int i = 0; i < token.len(); i++) begin
+      byte c = token[i];
+      if (!((c >= "0" && c <= "9") || (c >= "a" && c <= "f") || (c >= "A" && c <= "F"))) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit is_real(string token);
+    bit digit = 0;
+    if (token.len() == 0) return 0;
+    for (int i = 0; i < token.len(); i++) begin
+      byte c = token[i];
+      if (c >= "0" && c <= "9") digit = 1;
+      else if (!(c == "." || c == "e" || c == "E" || c == "+" || c == "-")) return 0;
+    end
+    return digit;
+  endfunction
+
+  function automatic bit is_bit(string token);
+    return token == "0" || token == "1";
+  endfunction
+
+  // Checks the NTAPS+2 values of a set or eset line against the formats.
+  function automatic string set_range(string tokens[$], int first);
+    for (int i = first; i < tokens.size(); i++) if (!is_decimal(tokens[i])) return $sformatf("field '%s' is not decimal", tokens[i]);
+    for (int t = 0; t < TAPS; t++) begin
+      int value = decimal(tokens[first + t]);
+      if (value < -128 || value > 127) return $sformatf("tap %0d value %0d outside -128 to 127", t, value);
+    end
+    if (decimal(tokens[first + TAPS]) < 0 || decimal(tokens[first + TAPS]) > 255)
+      return $sformatf("L %0d outside 0 to 255", decimal(tokens[first + TAPS]));
+    if (decimal(tokens[first + TAPS + 1]) < -128 || decimal(tokens[first + TAPS + 1]) > 127)
+      return $sformatf("h1 %0d outside -128 to 127", decimal(tokens[first + TAPS + 1]));
+    return "";
   endfunction
 
   function automatic bit is_decimal(string token);
@@ -128,6 +235,22 @@ module beq_case_reader #(
     post = -1;
     have_code = 0;
     viterbi_errors = -1;
+    adapt = 0;
+    mode = -1;
+    check_mlsd = 1;
+    mmse = -1.0;
+    target_log2 = -1;
+    target_edge = -1;
+    eset_word.delete();
+    eset_field.delete();
+    irq_edge.delete();
+    irq_value.delete();
+    apb_edge.delete();
+    apb_write.delete();
+    apb_addr.delete();
+    apb_data.delete();
+    freeze_word.delete();
+    freeze_value.delete();
     adc.delete();
     valid.delete();
     tx.delete();
@@ -186,7 +309,9 @@ module beq_case_reader #(
           else if (tokens.size() != 2 + SET_FIELDS) problem = $sformatf("set line with %0d fields, expected %0d", tokens.size() - 1, 1 + SET_FIELDS);
           else begin
             for (int i = 1; i < tokens.size(); i++) if (!is_decimal(tokens[i])) problem = $sformatf("set field '%s' is not decimal", tokens[i]);
-            if (problem == "") begin
+            if (problem == "") problem = set_range(tokens, 2);
+            if (problem != "") problem = {"set ", problem};
+            else begin
               int index = decimal(tokens[1]);
               if (set_word.size() == 0 && index != 0) problem = "first set line does not start at word 0";
               else if (set_word.size() > 0 && index <= set_word[$]) problem = "set lines out of order";
@@ -223,6 +348,103 @@ module beq_case_reader #(
           end
         end
 
+        "adapt": begin
+          if (tokens.size() != 2 || !is_bit(tokens[1])) problem = "malformed adapt line";
+          else adapt = tokens[1] == "1";
+        end
+
+        "mode": begin
+          if (tokens.size() != 2 || !is_bit(tokens[1])) problem = "malformed mode line";
+          else if (mode >= 0) problem = "second mode line";
+          else mode = decimal(tokens[1]);
+        end
+
+        "check_mlsd": begin
+          if (tokens.size() != 2 || !is_bit(tokens[1])) problem = "malformed check_mlsd line";
+          else check_mlsd = tokens[1] == "1";
+        end
+
+        "apb": begin
+          if (tokens.size() != 5 || !is_decimal(tokens[1]) || (tokens[2] != "w" && tokens[2] != "r")
+              || !is_short_hex(tokens[3], 3) || !is_short_hex(tokens[4], 8))
+            problem = "malformed apb line";
+          else begin
+            int          at = decimal(tokens[1]);
+            logic [11:0] address;
+            logic [31:0] data;
+            void'($sscanf(tokens[3], "%h", address));
+            void'($sscanf(tokens[4], "%h", data));
+            if (at < 0) problem = $sformatf("apb edge %0d is negative", at);
+            else if (address[1:0] != 2'b00) problem = $sformatf("apb address 0x%03h not word-aligned", address);
+            else begin
+              int position = apb_edge.size();
+              while (position > 0 && apb_edge[position - 1] > at) position--;
+              apb_edge.insert(position, at);
+              apb_write.insert(position, tokens[2] == "w");
+              apb_addr.insert(position, address);
+              apb_data.insert(position, data);
+            end
+          end
+        end
+
+        "freeze": begin
+          if (tokens.size() != 3 || !is_decimal(tokens[1]) || !is_bit(tokens[2])) problem = "malformed freeze line";
+          else if (decimal(tokens[1]) < 0) problem = "freeze word is negative";
+          else if (freeze_word.size() > 0 && decimal(tokens[1]) <= freeze_word[$]) problem = "freeze lines out of order";
+          else begin
+            freeze_word.push_back(decimal(tokens[1]));
+            freeze_value.push_back(tokens[2] == "1");
+          end
+        end
+
+        "eset": begin
+          if (post != FFE_POST || lanes != LANES) problem = "eset line before the lanes and post lines";
+          else if (tokens.size() != 2 + SET_FIELDS)
+            problem = $sformatf("eset line with %0d fields, expected %0d", tokens.size() - 1, 1 + SET_FIELDS);
+          else if (!is_decimal(tokens[1])) problem = "eset word is not decimal";
+          else begin
+            int index = decimal(tokens[1]);
+            problem = set_range(tokens, 2);
+            if (problem != "") problem = {"eset ", problem};
+            else if (eset_word.size() == 0 && index != 0) problem = "first eset line does not start at word 0";
+            else if (eset_word.size() > 0 && index <= eset_word[$]) problem = "eset lines out of order";
+            else begin
+              eset_word.push_back(index);
+              for (int i = 2; i < tokens.size(); i++) eset_field.push_back(decimal(tokens[i]));
+            end
+          end
+        end
+
+        "irq": begin
+          if (tokens.size() != 3 || !is_decimal(tokens[1]) || !is_bit(tokens[2])) problem = "malformed irq line";
+          else if (irq_edge.size() == 0 && decimal(tokens[1]) != 0) problem = "first irq line is not at edge 0";
+          else if (irq_edge.size() > 0 && decimal(tokens[1]) <= irq_edge[$]) problem = "irq lines out of order";
+          else if (irq_edge.size() > 0 && (tokens[2] == "1") == irq_value[$]) problem = "irq line without a change";
+          else begin
+            irq_edge.push_back(decimal(tokens[1]));
+            irq_value.push_back(tokens[2] == "1");
+          end
+        end
+
+        "mmse": begin
+          if (tokens.size() != 2 || !is_real(tokens[1])) problem = "malformed mmse line";
+          else begin
+            void'($sscanf(tokens[1], "%f", mmse));
+            if (!(mmse > 0.0)) problem = $sformatf("mmse %s is not positive", tokens[1]);
+          end
+        end
+
+        "target": begin
+          if (tokens.size() != 3 || !is_decimal(tokens[1]) || !is_decimal(tokens[2])) problem = "malformed target line";
+          else if (target_log2 >= 0) problem = "second target line";
+          else begin
+            target_log2 = decimal(tokens[1]);
+            target_edge = decimal(tokens[2]);
+            if (target_log2 > 15) problem = $sformatf("target window 2^%0d outside WIN_LOG2", target_log2);
+            else if (target_log2 < 0 || target_edge < 0) problem = "negative target field";
+          end
+        end
+
         default: problem = $sformatf("unknown line '%s'", tokens[0]);
       endcase
       if (problem != "") problem = $sformatf("%s line %0d: %s", path, line_number, problem);
@@ -239,6 +461,25 @@ module beq_case_reader #(
     else if (valid[$]) problem = "last word is valid";
     else if (set_word[$] >= adc.size()) problem = "set line past the last word";
     else if (valid_words() == 0) problem = "no valid word";
+    else if (freeze_word.size() > 0 && freeze_word[$] >= adc.size()) problem = "freeze line past the last word";
+    else if (!adapt && (eset_word.size() > 0 || irq_edge.size() > 0 || target_log2 >= 0 || mmse > 0.0))
+      problem = "eset, irq, mmse or target lines without adapt 1";
+    else if (adapt && mode < 0) problem = "adaptation case without a mode line";
+    else if (adapt && eset_word.size() == 0) problem = "adaptation case without an eset line";
+    else if (adapt && irq_edge.size() == 0) problem = "adaptation case without an irq line";
+    else if ((target_log2 >= 0) != (mmse > 0.0)) problem = "target and mmse lines must come together";
+    else if (target_log2 >= 0 && (apb_read_at(target_edge) < 0 || apb_addr[apb_read_at(target_edge)] != BEQ_REG_MSE))
+      problem = $sformatf("no read of MSE at the target edge %0d", target_edge);
+    else if (!check_mlsd && mode == 1) problem = "MLSD mode in a case without MLSD decisions";
+    // Accesses may be listed in any order. Every APB transfer has a setup
+    // cycle, so two accesses complete at least two edges apart.
+    for (int i = 1; i < apb_edge.size() && problem == ""; i++)
+      if (apb_edge[i] < apb_edge[i - 1] + 2)
+        problem = $sformatf("apb accesses at edges %0d and %0d, closer than the 2 edges of an APB transfer",
+                            apb_edge[i - 1], apb_edge[i]);
+    if (problem == "" && !check_mlsd)
+      foreach (apb_edge[i])
+        if (apb_write[i] && apb_addr[i] == BEQ_REG_MODE && apb_data[i][0]) problem = "MODE = 1 written in a case without MLSD decisions";
     if (problem != "") begin
       problem = $sformatf("%s: %s", path, problem);
       return;

@@ -399,8 +399,8 @@ module beq_tb #(
     if (rx_rst_n === 1'b0 || in_reset) begin
       // A random start can leave the reset synchronizer at 0 with no edge on
       // its output, so the valids are judged from the first clock edge in reset.
-      if (reset_edges > 0 && (dfe_valid !== 1'b0 || pcs_valid !== 1'b0))
-        mismatch($sformatf("edge %0d: valid output %b/%b in reset", edge_count, dfe_valid, pcs_valid));
+      if (reset_edges > 0 && (dfe_valid !== 1'b0 || pcs_valid !== 1'b0 || irq !== 1'b0))
+        mismatch($sformatf("edge %0d: dfe_valid %b, pcs_valid %b, irq %b in reset", edge_count, dfe_valid, pcs_valid, irq));
       if (rx_rst_n === 1'b0 || edge_count < reset_first_edge + 1) begin
         if (pready !== 1'b0) mismatch($sformatf("edge %0d: PREADY %b in reset", edge_count, pready));
       end else begin
@@ -414,8 +414,68 @@ module beq_tb #(
       if (pready !== 1'b1) mismatch($sformatf("edge %0d: PREADY %b outside reset", edge_count, pready));
       check_dfe_port(edge_count);
       check_data_port(edge_count);
+      if (adapt_checking) begin
+        check_active_set(edge_count);
+        check_irq(edge_count);
+      end
     end
   end
+
+  // ACTIVE SET AND IRQ
+  // The coefficient nets after edge m hold the set that edge m + 1 samples
+  // with word m + 1, and irq after edge m is the level of case edge m.
+
+  bit     adapt_checking = 0;
+  int     eset_cursor = 0;
+  int     irq_cursor = 0;
+  longint set_checks = 0;
+  longint irq_checks = 0;
+  longint irq_high_edges = 0;
+  int     set_changes_seen = 0;
+  logic [31:0] read_value[longint];  // PRDATA of the case's reads, by case edge
+
+  function automatic string set_text(logic [8*BEQ_MAX_TAPS-1:0] taps, logic [7:0] level, logic [7:0] h1);
+    string text = "";
+    for (int t = 0; t < TAPS; t++) text = {text, $sformatf("%0d ", $signed(taps[8*t +: 8]))};
+    return {text, $sformatf("L %0d h1 %0d", level, $signed(h1))};
+  endfunction
+
+  function automatic void check_active_set(longint m);
+    longint w = m + 1 - stream_start;
+    logic [8*BEQ_MAX_TAPS-1:0] seen_taps = '0;
+    logic [8*BEQ_MAX_TAPS-1:0] expected_taps = '0;
+    logic [7:0] expected_level;
+    logic [7:0] expected_h1;
+    if (w < 0 || w > u_case.last_edge()) return;
+    while (eset_cursor + 1 < u_case.eset_word.size() && u_case.eset_word[eset_cursor + 1] <= w) begin
+      eset_cursor++;
+      set_changes_seen++;
+    end
+    for (int t = 0; t < TAPS; t++) begin
+      seen_taps[8*t +: 8] = u_dut.beq_coef_taps[8*t +: 8];
+      expected_taps[8*t +: 8] = 8'(u_case.eset_tap(eset_cursor, t));
+    end
+    expected_level = 8'(u_case.eset_level(eset_cursor));
+    expected_h1 = 8'(u_case.eset_h1(eset_cursor));
+    checks++;
+    set_checks++;
+    if (seen_taps !== expected_taps || u_dut.beq_coef_level !== expected_level || u_dut.beq_coef_h1 !== expected_h1)
+      mismatch($sformatf("case word %0d (edge %0d): active set %s, expected %s (eset of word %0d)", w, m + 1,
+                         set_text(seen_taps, u_dut.beq_coef_level, u_dut.beq_coef_h1),
+                         set_text(expected_taps, expected_level, expected_h1), u_case.eset_word[eset_cursor]));
+  endfunction
+
+  function automatic void check_irq(longint m);
+    longint e = m - stream_start;
+    if (e < 0 || e > u_case.last_edge()) return;
+    while (irq_cursor + 1 < u_case.irq_edge.size() && u_case.irq_edge[irq_cursor + 1] <= e) irq_cursor++;
+    checks++;
+    irq_checks++;
+    if (irq === 1'b1) irq_high_edges++;
+    if (irq !== u_case.irq_value[irq_cursor])
+      mismatch($sformatf("case edge %0d: irq %b, expected %b (irq line of edge %0d)", e, irq, u_case.irq_value[irq_cursor],
+                         u_case.irq_edge[irq_cursor]));
+  endfunction
 
   // RESET
 
@@ -443,11 +503,13 @@ module beq_tb #(
     #(PERIOD * 0.1);
     rx_rst_n = 1'b0;
     in_reset = 1;
+    adapt_checking = 0;
     reset_first_edge = 64'h7FFF_FFFF_FFFF_FFFF;
     clear_prediction();
     #1;
-    check(dfe_valid === 1'b0 && pcs_valid === 1'b0 && pready === 1'b0,
-          $sformatf("at the reset assertion: dfe_valid %b pcs_valid %b PREADY %b, expected 0", dfe_valid, pcs_valid, pready));
+    check(dfe_valid === 1'b0 && pcs_valid === 1'b0 && pready === 1'b0 && irq === 1'b0,
+          $sformatf("at the reset assertion: dfe_valid %b pcs_valid %b PREADY %b irq %b, expected 0", dfe_valid, pcs_valid,
+                    pready, irq));
   endtask
 
   // Releases the reset in the low phase and returns in the low phase after
@@ -560,11 +622,19 @@ module beq_tb #(
   localparam int ACTION_DROP_CHECK = 2;
   localparam int ACTION_STATUS_SWITCH = 3;
   localparam int ACTION_WRITE_REFUSED = 4;
+  localparam int ACTION_READ = 5;
 
   longint action_edge[$];
   int     action_kind[$];
   int     action_argument[$];
   int     action_value[$];
+
+  function automatic void clear_actions();
+    action_edge.delete();
+    action_kind.delete();
+    action_argument.delete();
+    action_value.delete();
+  endfunction
 
   function automatic void add_action(longint at, int kind, int argument, int value);
     int position = action_edge.size();
@@ -584,6 +654,10 @@ module beq_tb #(
     case_name = name;
     u_case.load({case_dir, "/", name, ".txt"}, problem);
     if (problem != "") fail_now(problem);
+    if (u_case.adapt)
+      $display("case %s: adaptation, mode %0d, %0d APB accesses, %0d freeze changes, %0d expected sets, %0d irq lines",
+               name, u_case.mode, u_case.apb_edge.size(), u_case.freeze_word.size(), u_case.eset_word.size(),
+               u_case.irq_edge.size());
     $display("case %s: %0d words (%0d valid), %0d sets, code %0d, h1 %0d/128", name, u_case.words(),
              u_case.valid_words(), u_case.sets(), u_case.code, u_case.set_h1(0));
   endtask
@@ -604,7 +678,9 @@ module beq_tb #(
   // of the loaded case active and the threshold code applied.
   task automatic prepare_case(input bit mlsd_mode);
     if (mlsd_mode && MLSD == 0) fail_now("MLSD mode asked of a build without the MLSD");
+    if (mlsd_mode && !u_case.check_mlsd) fail_now("MLSD mode asked of a case without MLSD decisions");
     reset_block(4);
+    adapt_freeze = 1'b0;
     dac_code = 7'(u_case.code);
     if (mlsd_mode != MODE_RESET) reg_write(BEQ_REG_MODE, {31'd0, mlsd_mode});
     write_shadow(0);
@@ -618,6 +694,7 @@ module beq_tb #(
   endtask
 
   task automatic drive_words();
+    int freeze_next = 0;
     for (int i = 0; i < u_case.words(); i++) begin
       wait_edge(stream_start + i - 1);
       if (stream_abort || i == stream_abort_word) begin
@@ -626,6 +703,10 @@ module beq_tb #(
       end
       adc_data = u_case.adc[i];
       adc_valid = u_case.valid[i];
+      while (freeze_next < u_case.freeze_word.size() && u_case.freeze_word[freeze_next] <= i) begin
+        adapt_freeze = u_case.freeze_value[freeze_next];
+        freeze_next++;
+      end
       stream_word[stream_start + i] = i;
       stream_valid[stream_start + i] = u_case.valid[i];
       if (u_case.valid[i] && first_valid_sample < 0) first_valid_sample = stream_start + i;
@@ -635,11 +716,20 @@ module beq_tb #(
     adc_valid = 1'b0;
   endtask
 
+  // Waits for edge n unless the stream is cut first.
+  task automatic wait_edge_in_stream(input longint n);
+    while (!stream_abort && (edge_count < n || rx_clk !== 1'b0)) @(negedge rx_clk);
+  endtask
+
   // Commits every later set so that its first word is sampled at the edge
-  // after the COMMIT access, and runs the test's own actions in time order.
+  // after the COMMIT access, adds the case's own accesses, and runs them
+  // with the test's actions in time order.
   task automatic run_actions();
     for (int s = 1; s < u_case.sets(); s++)
       add_action(stream_start + u_case.set_word[s] - 1, ACTION_COMMIT, s, 0);
+    foreach (u_case.apb_edge[i])
+      add_action(stream_start + u_case.apb_edge[i], u_case.apb_write[i] ? ACTION_WRITE : ACTION_READ,
+                 int'(u_case.apb_addr[i]), int'(u_case.apb_data[i]));
     while (action_edge.size() > 0 && !stream_abort) begin
       longint at = action_edge.pop_front();
       int     kind = action_kind.pop_front();
@@ -650,7 +740,7 @@ module beq_tb #(
         errors++;
         $error("bench: action %0d for edge %0d cannot start in time (now %0d)", kind, at, edge_count);
       end
-      wait_edge(at - 2);
+      wait_edge_in_stream(at - 2);
       if (stream_abort) break;
       case (kind)
         ACTION_COMMIT: reg_write_at(at, BEQ_REG_COMMIT, 32'd1);
@@ -662,6 +752,17 @@ module beq_tb #(
                 $sformatf("write 0x%03h = 0x%0h at edge %0d gave PSLVERR %0d, expected a refusal at edge %0d", argument,
                           value, u_apb.done_edge, error, at));
         end
+        ACTION_READ: begin
+          logic [31:0] data;
+          bit          error;
+          u_apb.transfer(1'b0, 12'(argument), 32'h0, data, error);
+          read_value[at - stream_start] = data;
+          check(u_apb.done_edge == at && !error,
+                $sformatf("read 0x%03h completed at edge %0d with PSLVERR %0d, scheduled for %0d", argument,
+                          u_apb.done_edge, error, at));
+          check(data === 32'(value), $sformatf("case edge %0d: read 0x%03h = 0x%08h, expected 0x%08h", at - stream_start,
+                                               argument, data, 32'(value)));
+        end
         ACTION_DROP_CHECK: check_drop_count();
         ACTION_STATUS_SWITCH: begin
           logic [31:0] status;
@@ -671,19 +772,32 @@ module beq_tb #(
         default: ;
       endcase
     end
+    clear_actions();
   endtask
 
   // Drives the loaded case from stream word 0 at edge start and waits until
   // every output of it has been checked.
   task automatic run_stream(input longint start);
+    longint last;
     stream_start = start;
     stream_abort = 0;
-    if (!fixed_watchdog) max_cycles = start + u_case.words() + 4000;
+    eset_cursor = 0;
+    irq_cursor = 0;
+    set_changes_seen = 0;
+    set_checks = 0;
+    irq_checks = 0;
+    irq_high_edges = 0;
+    read_value.delete();
+    last = u_case.words() + LAT_DATA_MLSD + SWITCH_TO_MLSD_LAST + 4;
+    if (u_case.last_edge() + 2 > last) last = u_case.last_edge() + 2;
+    if (!fixed_watchdog) max_cycles = start + last + 4000;
+    adapt_checking = u_case.adapt;
     fork
       drive_words();
       run_actions();
     join
-    if (!stream_abort) wait_edge(stream_start + u_case.words() + LAT_DATA_MLSD + SWITCH_TO_MLSD_LAST + 4);
+    if (!stream_abort) wait_edge(stream_start + last);
+    adapt_checking = 0;
   endtask
 
   task automatic report_stream(input bit mlsd_mode);
@@ -703,12 +817,63 @@ module beq_tb #(
   // One case from reset in one mode.
   task automatic agree(input string name, input bit mlsd_mode);
     load_case(name);
+    if (u_case.mode >= 0) mlsd_mode = u_case.mode[0];
     prepare_case(mlsd_mode);
     clear_counts();
     run_stream(edge_count + 3);
     report_stream(mlsd_mode);
     check(pcs_words == u_case.valid_words(), $sformatf("data port gave %0d valid words of %0d", pcs_words,
                                                        u_case.valid_words()));
+  endtask
+
+  // ADAPTATION CASES
+
+  task automatic report_adaptation();
+    $display("adaptation %s: %0d active sets checked, %0d set changes, %0d irq levels checked (%0d high), %0d reads",
+             case_name, set_checks, set_changes_seen, irq_checks, irq_high_edges, read_value.size());
+    if (!stream_abort) begin
+      check(set_checks == u_case.last_edge() + 1,
+            $sformatf("active set checked at %0d edges of %0d", set_checks, u_case.last_edge() + 1));
+      check(irq_checks == u_case.last_edge() + 1,
+            $sformatf("irq checked at %0d edges of %0d", irq_checks, u_case.last_edge() + 1));
+    end
+  endtask
+
+  // Convergence measure of the case: MSE per sample against the MMSE.
+  task automatic check_target();
+    real per_sample;
+    real ratio_db;
+    if (!read_value.exists(u_case.target_edge)) begin
+      check(1'b0, $sformatf("target adaptation %s: MSE not read at case edge %0d", case_name, u_case.target_edge));
+      return;
+    end
+    per_sample = real'(read_value[u_case.target_edge]) / (real'(longint'(1) << u_case.target_log2) * real'(LANES / 16));
+    ratio_db = (per_sample > 0.0) ? 10.0 * $log10(per_sample / u_case.mmse) : -999.0;
+    $display("target adaptation %s: MSE %0d over 2^%0d words, %.4f per sample, MMSE %.4f, %.3f dB", case_name,
+             read_value[u_case.target_edge], u_case.target_log2, per_sample, u_case.mmse, ratio_db);
+    check(ratio_db <= 1.0, $sformatf("target adaptation %s: MSE %.3f dB above the MMSE, over 1 dB", case_name, ratio_db));
+  endtask
+
+  // One adaptation case from reset in the case's own mode.
+  task automatic adapt(input string name);
+    load_case(name);
+    if (!u_case.adapt) fail_now($sformatf("case %s is not an adaptation case", name));
+    check_coef_nets();
+    prepare_case(u_case.mode[0]);
+    clear_counts();
+    run_stream(edge_count + 3);
+    report_stream(u_case.mode[0]);
+    report_adaptation();
+    check(pcs_words == u_case.valid_words() - drop_event_edge.size(),
+          $sformatf("data port gave %0d valid words, expected %0d less %0d dropped", pcs_words, u_case.valid_words(),
+                    drop_event_edge.size()));
+    if (u_case.target_log2 >= 0) check_target();
+  endtask
+
+  task automatic check_coef_nets();
+    check($bits(u_dut.beq_coef_taps) >= 8 * TAPS && $bits(u_dut.beq_coef_level) == 8 && $bits(u_dut.beq_coef_h1) == 8,
+          $sformatf("coefficient nets of %0d, %0d and %0d bits, expected at least %0d, 8 and 8",
+                    $bits(u_dut.beq_coef_taps), $bits(u_dut.beq_coef_level), $bits(u_dut.beq_coef_h1), 8 * TAPS));
   endtask
 
   // TESTS

@@ -45,19 +45,69 @@ task automatic find_gap(output int first, output int last);
   end
 endtask
 
+// Expected limit word of coefficient index c at reset, from the register table.
+function automatic logic [31:0] limit_reset(int c);
+  if (c == BEQ_COEF_L) return 32'h0000_FF00;
+  if (c == BEQ_COEF_H1) return 32'h0000_7F80;
+  if (c == BEQ_FFE_PRE || c >= TAPS) return 32'h0;
+  return 32'h0000_7F80;
+endfunction
+
+// Bits of ADAPT_MASK and LIMIT_FLAGS that the build has: every adapted
+// coefficient, never the main tap.
+function automatic logic [31:0] adapted_bits();
+  logic [31:0] bits = '0;
+  for (int c = 0; c < BEQ_COEFS; c++) if (c != BEQ_FFE_PRE && (c < TAPS || c >= BEQ_MAX_TAPS)) bits[c] = 1'b1;
+  return bits;
+endfunction
+
 task automatic expect_reset_registers();
-  u_apb.expect_read(BEQ_REG_ID, BEQ_ID_VALUE);
+  u_apb.expect_read(BEQ_REG_ID, 32'h4245_5102);
   u_apb.expect_read(BEQ_REG_BUILD, 32'(LANES) | (32'(FFE_POST) << 8) | (32'(MLSD != 0) << 12) | (32'(TAPS) << 16));
   u_apb.expect_read(BEQ_REG_CTRL, 32'h1);
   u_apb.expect_read(BEQ_REG_MODE, {31'd0, MODE_RESET});
   u_apb.expect_read(BEQ_REG_STATUS, {31'd0, MODE_RESET});
   u_apb.expect_read(BEQ_REG_DROP_COUNT, 32'h0);
   u_apb.expect_read(BEQ_REG_COMMIT, 32'h0);
+  u_apb.expect_read(BEQ_REG_ADAPT_CTRL, 32'h0);
+  u_apb.expect_read(BEQ_REG_ADAPT_GEAR, 32'h0800_0084);
+  u_apb.expect_read(BEQ_REG_ADAPT_MASK, 32'h0);
+  u_apb.expect_read(BEQ_REG_ADAPT_STATUS, 32'h0);
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
+  u_apb.expect_read(BEQ_REG_SETTLE_CTRL, 32'd64);
+  u_apb.expect_read(BEQ_REG_MON_CTRL, 32'h0000_AA00);
   for (int t = 0; t <= BEQ_MAX_TAPS - 1; t++)
     u_apb.expect_read(tap_address(t), (t == BEQ_FFE_PRE && t < TAPS) ? 32'd64 : 32'd0);
   u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
   u_apb.expect_read(BEQ_REG_H1, 32'd0);
+  u_apb.expect_read(BEQ_REG_IRQ_STATUS, 32'h0);
+  u_apb.expect_read(BEQ_REG_IRQ_ENABLE, 32'h0);
+  u_apb.expect_read(BEQ_REG_MSE, 32'h0);
+  u_apb.expect_read(BEQ_REG_DISAGREE, 32'h0);
+  u_apb.expect_read(BEQ_REG_MSE_THR, 32'hFFFF_FFFF);
+  u_apb.expect_read(BEQ_REG_MON_STATUS, 32'h0);
+  for (int c = 0; c < BEQ_COEFS; c++) u_apb.expect_read(BEQ_REG_LIMIT0 + 12'(4 * c), limit_reset(c));
+  check(irq === 1'b0, $sformatf("irq %b with the reset registers", irq));
 endtask
+
+// APB accesses of the loaded case
+function automatic int case_writes(logic [11:0] address, logic [31:0] mask, logic [31:0] value);
+  int count = 0;
+  foreach (u_case.apb_edge[i])
+    if (u_case.apb_write[i] && u_case.apb_addr[i] == address && (u_case.apb_data[i] & mask) == value) count++;
+  return count;
+endfunction
+
+function automatic int case_reads(logic [11:0] address);
+  int count = 0;
+  foreach (u_case.apb_edge[i]) if (!u_case.apb_write[i] && u_case.apb_addr[i] == address) count++;
+  return count;
+endfunction
+
+function automatic bit case_starts_from_reset_set();
+  for (int t = 0; t < TAPS; t++) if (u_case.set_tap(0, t) != ((t == BEQ_FFE_PRE) ? 64 : 0)) return 0;
+  return u_case.set_level(0) == 32 && u_case.set_h1(0) == 0;
+endfunction
 
 // CASE TESTS
 
@@ -80,10 +130,24 @@ endtask
 // Counts symbol errors of both detectors against the transmitted levels
 // and checks the MLSD gain target.
 task automatic test_gain(input string name);
-  int  h1_min = 127;
-  real ratio;
+  int h1_min = 127;
   agree(name, 1'b1);
   for (int s = 0; s < u_case.sets(); s++) if (u_case.set_h1(s) < h1_min) h1_min = u_case.set_h1(s);
+  check_gain(name, h1_min);
+endtask
+
+// The same with adaptation running, h1 taken from the expected sets.
+task automatic test_gain_adapt(input string name);
+  int h1_min = 127;
+  load_case(name);
+  if (u_case.mode != 1) fail_now("gain case not in MLSD mode");
+  adapt(name);
+  foreach (u_case.eset_word[i]) if (u_case.eset_h1(i) < h1_min) h1_min = u_case.eset_h1(i);
+  check_gain(name, h1_min);
+endtask
+
+task automatic check_gain(input string name, input int h1_min);
+  real ratio;
   ratio = (dfe_symbols > 0) ? real'(dfe_port_symbol_errors) / real'(dfe_symbols) : 1.0;
   $display("gain %s: DFE %0d errors in %0d symbols (ratio %.3e), MLSD %0d errors, MLSD/DFE %.3f, h1 %0d/128", name,
            dfe_port_symbol_errors, dfe_symbols, ratio, mlsd_port_symbol_errors,
@@ -111,6 +175,130 @@ task automatic test_gain(input string name);
     check(2 * mlsd_port_symbol_errors <= dfe_port_symbol_errors,
           $sformatf("MLSD %0d symbol errors, more than half the DFE's %0d at h1 %0d/128", mlsd_port_symbol_errors,
                     dfe_port_symbol_errors, h1_min));
+endtask
+
+// ADAPTATION CASES
+// Each test first checks that its case exercises what the test is named for.
+
+task automatic test_adapt(input string name, input int mode);
+  load_case(name);
+  if (mode >= 0 && u_case.mode != mode) fail_now($sformatf("case %s is in mode %0d, the test wants %0d", name, u_case.mode, mode));
+  if (case_writes(BEQ_REG_ADAPT_CTRL, 32'h1, 32'h1) == 0) fail_now("case never enables the adaptation");
+  if (u_case.eset_word.size() < 2) fail_now("case expects no change of the active set");
+  adapt(name);
+endtask
+
+task automatic test_conv(input string name);
+  load_case(name);
+  if (u_case.target_log2 < 0) fail_now("convergence case without a target line");
+  if (!case_starts_from_reset_set()) fail_now("convergence case does not start from the reset coefficients");
+  adapt(name);
+endtask
+
+task automatic test_adapt_named(input string name);
+  string problem = "";
+  load_case(case_of(name));
+  case (name)
+    "adapt_freeze": begin
+      int raised = 0;
+      foreach (u_case.freeze_value[i]) if (u_case.freeze_value[i]) raised++;
+      if (raised == 0) problem = "no freeze line raises adapt_freeze";
+    end
+    "adapt_commit":
+      if (case_writes(BEQ_REG_COMMIT, 32'h3, 32'h1) == 0) problem = "no COMMIT write in the stream";
+    "adapt_limits": begin
+      int limits = 0;
+      for (int c = 0; c < BEQ_COEFS; c++) limits += case_writes(BEQ_REG_LIMIT0 + 12'(4 * c), 32'h0, 32'h0);
+      if (limits == 0) problem = "no LIMIT write";
+      else if (case_reads(BEQ_REG_LIMIT_FLAGS) == 0) problem = "LIMIT_FLAGS never read";
+    end
+    "adapt_cold30":
+      if (!case_starts_from_reset_set()) problem = "case does not start from the reset coefficients";
+    "adapt_mode_switch":
+      if (case_writes(BEQ_REG_MODE, 32'h1, 32'h0) == 0 || case_writes(BEQ_REG_MODE, 32'h1, 32'h1) == 0)
+        problem = "MODE not written both ways";
+    "adapt_gap":
+      if (invalid_inside() == 0) problem = "no invalid word before the last one";
+    "adapt_monitor":
+      if (case_writes(BEQ_REG_MON_CTRL, 32'h1, 32'h1) == 0 || case_reads(BEQ_REG_MSE) == 0
+          || case_reads(BEQ_REG_DISAGREE) == 0)
+        problem = "monitor not enabled, or MSE or DISAGREE never read";
+    "adapt_gear":
+      if (case_writes(BEQ_REG_ADAPT_GEAR, 32'h0, 32'h0) == 0) problem = "no ADAPT_GEAR write";
+    "adapt_reset_coef":
+      if (case_writes(BEQ_REG_COMMIT, 32'h2, 32'h2) == 0) problem = "no coefficient reset";
+    default: problem = "no such adaptation test";
+  endcase
+  if (problem != "") fail_now($sformatf("case %s: %s", case_name, problem));
+  adapt(case_name);
+  if (name == "adapt_mode_switch")
+    check(switches_to_mlsd > 0 && switches_to_dfe > 0,
+          $sformatf("%0d switches to MLSD and %0d to DFE, expected both", switches_to_mlsd, switches_to_dfe));
+endtask
+
+// Reset in mid-adaptation, then a second case from the state it leaves.
+task automatic test_adapt_reset_mid();
+  string  first = "adapt_ch04_mlsd";
+  longint s0;
+  int     cut;
+  bit     irq_before;
+  void'($value$plusargs("CASE_FIRST=%s", first));
+  load_case(first);
+  if (!u_case.adapt) fail_now($sformatf("case %s is not an adaptation case", first));
+  cut = u_case.words() / 2;
+  if (u_case.eset_word.size() < 2 || u_case.eset_word[1] >= cut)
+    fail_now($sformatf("case %s changes no active set before the cut at word %0d", first, cut));
+  check_coef_nets();
+  prepare_case(u_case.mode[0]);
+  clear_counts();
+  s0 = edge_count + 3;
+  fork
+    run_stream(s0);
+    begin
+      wait_edge(s0 + cut);
+      stream_abort = 1;
+      while (u_apb.busy) @(negedge rx_clk);
+      irq_before = irq;
+      reset_assert();
+      cycles(6);
+      reset_release();
+      cycles(1);
+    end
+  join
+  $display("reset at case %s edge %0d, after %0d active set changes, irq %b before it", first, edge_count - s0,
+           set_changes_seen, irq_before);
+  check(set_changes_seen > 0, "no active set change before the reset");
+  check(dfe_words > 0 && dfe_words < u_case.valid_words(),
+        $sformatf("%0d DFE words before the reset; expected some but not all", dfe_words));
+  expect_reset_registers();
+  expect_active_set_reset();
+
+  // the second case, without a further reset
+  load_case(case_of("adapt_ch09_dfe"));
+  if (!u_case.adapt) fail_now($sformatf("case %s is not an adaptation case", case_name));
+  dac_code = 7'(u_case.code);
+  adapt_freeze = 1'b0;
+  if (u_case.mode[0] != MODE_RESET) reg_write(BEQ_REG_MODE, {31'd0, u_case.mode[0]});
+  write_shadow(0);
+  reg_write(BEQ_REG_COMMIT, 32'd1);
+  expect_active_set(0);
+  settle_mode();
+  clear_counts();
+  run_stream(edge_count + 3);
+  report_stream(u_case.mode[0]);
+  report_adaptation();
+  check(pcs_words == u_case.valid_words() - drop_event_edge.size(),
+        $sformatf("data port gave %0d valid words, expected %0d less %0d dropped", pcs_words, u_case.valid_words(),
+                  drop_event_edge.size()));
+endtask
+
+// The coefficient nets hold the reset set.
+task automatic expect_active_set_reset();
+  for (int t = 0; t < TAPS; t++)
+    check(u_dut.beq_coef_taps[8*t +: 8] === ((t == BEQ_FFE_PRE) ? 8'd64 : 8'd0),
+          $sformatf("active tap %0d is %0d after reset", t, $signed(u_dut.beq_coef_taps[8*t +: 8])));
+  check(u_dut.beq_coef_level === 8'd32 && u_dut.beq_coef_h1 === 8'd0,
+        $sformatf("active L %0d, h1 %0d after reset", u_dut.beq_coef_level, $signed(u_dut.beq_coef_h1)));
 endtask
 
 // A valid word on both outputs in every cycle of a long run of random samples.
@@ -300,14 +488,14 @@ task automatic test_reg_reset();
 endtask
 
 task automatic test_reg_errors();
-  logic [11:0] unmapped[13] = '{12'h018, 12'h01C, 12'h024, 12'h028, 12'h03C, 12'h06C, 12'h078, 12'h07C, 12'h080,
-                              12'h100, 12'h400, 12'h800, 12'hFFC};
+  logic [11:0] unmapped[11] = '{12'h018, 12'h01C, 12'h06C, 12'h090, 12'h0BC, 12'h0F4, 12'h0FC, 12'h100, 12'h400,
+                              12'h800, 12'hFFC};
+  logic [11:0] read_only[7] = '{BEQ_REG_ID, BEQ_REG_BUILD, BEQ_REG_STATUS, BEQ_REG_ADAPT_STATUS, BEQ_REG_MSE,
+                               BEQ_REG_DISAGREE, BEQ_REG_MON_STATUS};
   logic [31:0] data;
 
   // read-only registers
-  u_apb.write_expect_error(BEQ_REG_ID, 32'h0);
-  u_apb.write_expect_error(BEQ_REG_BUILD, 32'hFFFF_FFFF);
-  u_apb.write_expect_error(BEQ_REG_STATUS, 32'hFFFF_FFFF);
+  foreach (read_only[i]) u_apb.write_expect_error(read_only[i], 32'hFFFF_FFFF);
 
   // unmapped offsets
   foreach (unmapped[i]) begin
@@ -329,11 +517,46 @@ task automatic test_reg_errors();
   reg_write(BEQ_REG_LEVEL, 32'hFFFF_FF9C);
   reg_write(BEQ_REG_H1, 32'h0000_0180);
   reg_write(tap_address(0), 32'h0000_01C0);
-  reg_write(BEQ_REG_COMMIT, 32'hFFFF_FFFF);
+  reg_write(BEQ_REG_COMMIT, 32'hFFFF_FFFD);
   u_apb.expect_read(BEQ_REG_LEVEL, 32'h0000_009C);
   u_apb.expect_read(BEQ_REG_H1, 32'hFFFF_FF80);
   u_apb.expect_read(tap_address(0), 32'hFFFF_FFC0);
   u_apb.expect_read(BEQ_REG_COMMIT, 32'h0);
+
+  // coefficient reset, with the commit bit and written shadows beside it
+  reg_write(BEQ_REG_LEVEL, 32'd77);
+  reg_write(BEQ_REG_COMMIT, 32'hFFFF_FFFF);
+  for (int t = 0; t < BEQ_MAX_TAPS; t++) u_apb.expect_read(tap_address(t), (t == BEQ_FFE_PRE && t < TAPS) ? 32'd64 : 32'd0);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+  u_apb.expect_read(BEQ_REG_H1, 32'd0);
+  reg_write(BEQ_REG_COMMIT, 32'h1);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+
+  // adaptation, monitor and interrupt registers, every bit written
+  reg_write(BEQ_REG_ADAPT_CTRL, 32'hFFFF_FFFF);
+  u_apb.expect_read(BEQ_REG_ADAPT_CTRL, 32'h0000_0071);
+  reg_write(BEQ_REG_ADAPT_CTRL, 32'h0);
+  reg_write(BEQ_REG_ADAPT_GEAR, 32'hFFFF_FFFF);
+  u_apb.expect_read(BEQ_REG_ADAPT_GEAR, 32'hFFFF_00FF);
+  reg_write(BEQ_REG_ADAPT_MASK, 32'hFFFF_FFFF);
+  u_apb.expect_read(BEQ_REG_ADAPT_MASK, adapted_bits());
+  reg_write(BEQ_REG_LIMIT_FLAGS, 32'hFFFF_FFFF);
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
+  reg_write(BEQ_REG_SETTLE_CTRL, 32'hFFFF_FFFF);
+  u_apb.expect_read(BEQ_REG_SETTLE_CTRL, 32'h0000_FFFF);
+  reg_write(BEQ_REG_MON_CTRL, 32'hFFFF_FFFE);
+  u_apb.expect_read(BEQ_REG_MON_CTRL, 32'h0000_FF00);
+  reg_write(BEQ_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  u_apb.expect_read(BEQ_REG_IRQ_STATUS, 32'h0);
+  reg_write(BEQ_REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+  u_apb.expect_read(BEQ_REG_IRQ_ENABLE, 32'h0000_0007);
+  reg_write(BEQ_REG_MSE_THR, 32'h1234_5678);
+  u_apb.expect_read(BEQ_REG_MSE_THR, 32'h1234_5678);
+  for (int c = 0; c < BEQ_COEFS; c++) begin
+    reg_write(BEQ_REG_LIMIT0 + 12'(4 * c), 32'hFFFF_FFFF);
+    u_apb.expect_read(BEQ_REG_LIMIT0 + 12'(4 * c), (limit_reset(c) != 0) ? 32'h0000_FFFF : 32'h0);
+  end
+  check(irq === 1'b0, $sformatf("irq %b with every enable set and no status bit", irq));
 
   // DROP_COUNT write
   reg_write(BEQ_REG_DROP_COUNT, 32'h1234_5678);
@@ -530,10 +753,20 @@ task automatic test_reset_first_word();
         $sformatf("first word sampled at edge %0d, release edge %0d", first_valid_sample, reset_first_edge));
 endtask
 
+`include "beq_tests_ctrl.svh"
+
 // DISPATCH
 
 task automatic run_test(input string name);
-  if (starts_with(name, "agree_dfe_")) test_agree(case_of({after(name, "agree_dfe_"), "_agree"}), 1'b0);
+  bit ctrl_ran;
+  if (starts_with(name, "adapt_dfe_")) test_adapt(case_of({"adapt_", after(name, "adapt_dfe_"), "_dfe"}), 0);
+  else if (starts_with(name, "adapt_ch")) test_adapt(case_of({name, "_mlsd"}), 1);
+  else if (name == "adapt_l16" || name == "adapt_p2" || name == "adapt_p8") test_adapt(case_of(name), -1);
+  else if (name == "adapt_reset_mid") test_adapt_reset_mid();
+  else if (starts_with(name, "adapt_")) test_adapt_named(name);
+  else if (starts_with(name, "conv_")) test_conv(case_of(name));
+  else if (starts_with(name, "gain_adapt_")) test_gain_adapt(case_of(name));
+  else if (starts_with(name, "agree_dfe_")) test_agree(case_of({after(name, "agree_dfe_"), "_agree"}), 1'b0);
   else if (starts_with(name, "agree_")) test_agree(case_of({after(name, "agree_"), "_agree"}), case_mode());
   else if (starts_with(name, "h05_")) test_agree(case_of({after(name, "h05_"), "_h05"}), case_mode());
   else if (starts_with(name, "gain_h05_")) test_gain(case_of({after(name, "gain_h05_"), "_gain_stress_h05"}));
@@ -555,7 +788,10 @@ task automatic run_test(input string name);
       "reset_traffic":    test_reset_traffic();
       "reset_access":     test_reset_access();
       "reset_first_word": test_reset_first_word();
-      default:            fail_now($sformatf("unknown test %s", name));
+      default: begin
+        run_ctrl_test(name, ctrl_ran);
+        if (!ctrl_ran) fail_now($sformatf("unknown test %s", name));
+      end
     endcase
   end
 endtask
