@@ -133,6 +133,8 @@ set unit_prefixes {
     dfe        {u_dfe.}
     mlsd       {g_mlsd.u_mlsd.}
     out        {u_out.}
+    adapt      {u_adapt.}
+    monitor    {u_monitor.}
     registers  {u_regs. u_reset_sync.}
   }
 }
