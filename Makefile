@@ -279,18 +279,22 @@ test-beq-model:
 beq-cases:
 	$(PYTHON) dv/eqmodel/gen_cases.py $(BEQ)/cases
 
-# The adaptation target on the model, and the study of formats and update
-# rules behind its miss. Both rewrite their tables in dv/tests/cases/eq and
-# stay out of CI (about 3 and 7 minutes).
+# The adaptation target on the model, the same with other gear settings, and
+# the study of formats and update rules behind its miss. The first and the
+# last rewrite their tables in dv/tests/cases/eq. None runs in CI (about 3,
+# 15 and 7 minutes).
 # Every legal value of each build option elaborates in the simulator, and
 # every illegal one stops it with an error naming the option.
 .PHONY: check-beq-options
 check-beq-options:
 	SIM_RUN="$(SIM_RUN_ONCE)" bash dv/tests/beq_check_options.sh $(BEQ)/options
 
-.PHONY: adapt-target adapt-study
+.PHONY: adapt-target adapt-sweep adapt-study
 adapt-target:
 	$(PYTHON) dv/eqmodel/adapt_target.py --write
+
+adapt-sweep:
+	$(PYTHON) dv/eqmodel/adapt_target.py --sweep --jobs $(JOBS)
 
 adapt-study:
 	$(PYTHON) dv/eqmodel/adapt_study.py --write
@@ -338,7 +342,7 @@ mutants-beq-table:
 # alone under the unit constraints. Every path must meet the receive clock, so
 # the target fails on a negative slack once all reports are written.
 BEQ_SYNTH_DIR   = $(BUILD)/beq_synth
-BEQ_SYNTH_UNITS = beq_ffe beq_dfe beq_mlsd beq_out beq_regs
+BEQ_SYNTH_UNITS = beq_ffe beq_dfe beq_mlsd beq_out beq_adapt beq_monitor beq_regs
 
 .PHONY: synth-beq
 synth-beq:

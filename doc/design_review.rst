@@ -301,8 +301,8 @@ and ``dv/unit/beq_units.list``.
    * - EQ-04
      - A frozen, gated integrator cannot take a software write without breaking the power target, and three writes with a one-word update period leave words with new taps and old L and h1.
      - medium
-     - Coefficients are written into shadow registers and loaded together by a commit, at one word boundary.
-     - ``commit``, ``set_change``. The meeting of a commit with an adaptation update and the commit while frozen wait for the adaptation.
+     - Coefficients are written into shadow registers and loaded together by a commit, which is a set boundary of its own: every written coefficient loads its active register and its integrator at the commit edge and wins over an update of it at that edge. The commit opens the adaptation's clock gate for that one cycle.
+     - ``commit``, ``set_change``, ``adapt_commit`` (a commit during adaptation, one while frozen, one at an update edge of the committed coefficient and one at a boundary), ``power_freeze`` (gate enables 0% while frozen, open at the commit edge), the unit test ``beq_adapt`` (loads meeting updates and boundaries)
    * - EQ-05
      - An add, a compare and a 4:1 select of 17-bit metrics take about 2.2 ns at the slow corner, over the 2,108 ps period, and two stages a step would miss the latency.
      - medium

@@ -55,23 +55,45 @@ Checks not yet run
 Bataan-EQ
 ---------
 
-Bataan-EQ is under construction. These items are open in it.
+Every function of the plan is built. These items are open.
 
-Features not yet built:
+Open design issues:
 
-- The sign-sign LMS adaptation, the monitors (mean-squared error,
-  disagreement count, limit and settled flags) and their interrupts are not
-  built. ``irq`` is held at 0 and ``adapt_freeze`` has no effect. The
-  coefficients are the ones software commits, and a commit takes effect at
-  the next word, because there are no set boundaries yet.
-- Only the MLSD is clock-gated. The gating of the adaptation, the monitors
-  and the threshold compare waits for those units.
 - The DFE port is not joined to Bataan-LT. Bataan-LT would first need a
   measurement-window output to freeze the adaptation and a pause of its
   dwell counters while the DFE valid is low (design review EQ-02).
+- The gear of an adaptation update is the one seen one edge before the
+  update, so a fast-gear boundary or an ADAPT_GEAR write acts from the
+  second update after it. The rule keeps the late APB strobe out of the step
+  shift, which missed the clock by 47.6 ps at full size when the update took
+  the gear of its own edge.
+- The adaptation's clock-gate enables feed back from registers behind the
+  same gate (the flags of the words in flight), and the monitor's likewise.
+  The elaboration check of synthesis reports them as a clock that reads
+  registers of its own edge. The gate can close only once the flags are
+  empty and reopens from ungated logic, so the loop is safe, but it is
+  reported and not waived.
 
 Missed targets:
 
+- Adaptation. From the reset coefficients the mean-squared error after
+  2^20 symbols is within 1 dB of the floating-point MMSE on 1 of the 12
+  channels (ch12, 0.78 dB), against 11 of 12 required; the other channels
+  are 1.04 to 3.18 dB above it (``make adapt-target``, table
+  ``dv/tests/cases/eq/adapt_target.txt``). The RTL's MSE register reads the
+  model's figure on every channel (``conv_ch01`` to ``conv_ch12`` in
+  ``make test-beq-top``, ch01 to ch11 marked ``xfail``). We made two
+  attempts. A sweep of seven gear settings (step shifts, FAST_SETS and U)
+  reached at most 2 of 12. A study of formats and update rules
+  (``make adapt-study``, table ``dv/tests/cases/eq/adapt_study.txt``) found
+  that the MMSE set itself, rounded to the block's formats (taps of 1/64, L
+  and P whole y LSBs), is within 1 dB on only 4 of 12 channels, mostly from
+  the rounding of P, and that taps of 1/128 bring that floor to 11 of 12.
+  With adaptation, taps of 1/128 or 1/256 reach 6 of 12, and masking c(+1)
+  or h1 or a decorrelated c(+1) regressor reaches 1. Meeting the target
+  needs finer taps (one more bit in the FFE multipliers, the taps, limits and
+  integrators) and an update rule closer to the MMSE than sign-sign LMS,
+  which is a change of the plan.
 - MLSD gain. On the 12 channels of the requirements no detector makes an
   error in 1,999,872 symbols, so the target applies to no channel. On the
   noise-stressed copy of the channels the MLSD makes 1% to 33% more symbol
@@ -84,6 +106,14 @@ Missed targets:
   detector that whitens the noise (noise-predictive metrics) or a channel
   set with the partner at a weaker preset would be needed, and both change
   the plan.
+- MLSD gain with adaptation running. On the same stressed records with the
+  adaptation on, the MLSD makes at most the DFE's errors on ch09 and ch12
+  (``gain_adapt_ch09``, ``gain_adapt_ch12``) and more on ch10 and ch11
+  (``gain_adapt_ch10``, ``gain_adapt_ch11``, ``xfail``). With ``h1`` written
+  as 0.5 and masked, it makes more errors than the DFE on every record with
+  100 or more DFE errors (``gain_adapt_h05_ch07`` to ``gain_adapt_h05_ch12``,
+  ``xfail``). The other channels' records hold fewer than 100 DFE errors and
+  have no test. The cause is the one above.
 - The rule of half the DFE's errors (``h1`` of 0.4 or more and a DFE error
   ratio of 1e-3 or less) is checked on the model's gain table, where only
   the exact partial-response rows qualify and meet it. The 400-word RTL
@@ -92,10 +122,13 @@ Missed targets:
 
 Checks not yet run:
 
-- Coverage, formal proofs and layout of Bataan-EQ wait until the block is
-  feature complete. Verilator had not finished compiling the 112-lane
-  testbench after 20 minutes, so the coverage runs will need a smaller
-  build or a longer compile.
+- Coverage, formal proofs, the mutant rows of the adaptation and monitor
+  units and layout of Bataan-EQ follow now that the block is feature
+  complete. The mutant table was drawn before those units existed. Verilator
+  had not finished compiling the 112-lane testbench after 20 minutes, so the
+  coverage runs will need a smaller build or a longer compile.
+- The MSE target is measured on the monitor's sampled lanes (one lane in 16,
+  7,168 samples in a 1,024-word window), the estimate that software reads.
 - The noise-stressed channel copy and the exact partial-response rows are
   constructions of the reference model (``dv/eqmodel/channels.py``), not
   channels of the requirements.
