@@ -220,7 +220,11 @@ a copy of the RTL under ``build/beq/mutants/`` and never to the product.
 and top-level test lists of the block.
 
 The draw gave 30 rows, E01 to E30. E19 and E21 did not build and left the
-table, and the refill draw added E31 and E32 in the same units.
+table, and the refill draw added E31 and E32 in the same units. When the
+registers and the DFE took the adaptation in, the lines of E01, E08, E09 and
+E14 were gone, and a second refill drew E33 to E36 in the same units. The
+table was drawn before the adaptation and monitor units existed, so none of
+its rows lies in them.
 
 ==============================  =======  ====  =====
 unit                            control  data  total
@@ -236,49 +240,45 @@ total                           15       15    30
 Results
 ~~~~~~~
 
-====  =====  ==========================  =======  ==============  ==========
-id    unit   line (as drawn)             class    test            result
-====  =====  ==========================  =======  ==============  ==========
-E01   regs   beq_regs.v:221              control  commit          equivalent
-E02   regs   beq_top.v:54                control  agree_ch07      waived
-E03   ffe    beq_ffe.v:181               data     beq_ffe         killed
-E04   mlsd   beq_acs.v:80                data     beq_mlsd        equivalent
-E05   mlsd   beq_mlsd.v:130              data     beq_mlsd        killed
-E06   dfe    beq_dfe.v:36                data     beq_dfe         equivalent
-E07   ffe    beq_ffe.v:69                control  beq_ffe         killed
-E08   dfe    beq_dfe.v:155               control  beq_dfe         killed
-E09   regs   beq_regs.v:109              control  commit          killed
-E10   mlsd   beq_mlsd_branch.v:39        data     beq_mlsd        equivalent
-E11   dfe    beq_dfe.v:126               data     beq_dfe         killed
-E12   dfe    beq_dfe.v:186               data     beq_dfe         killed
-E13   ffe    beq_ffe.v:86                data     beq_ffe         killed
-E14   regs   beq_regs.v:266              data     commit          killed
-E15   mlsd   beq_mlsd.v:244              data     beq_mlsd        killed
-E16   ffe    beq_adder_tree.v:75         data     beq_ffe         killed
-E17   mlsd   beq_mlsd.v:242              data     beq_mlsd        killed
-E18   out    beq_out.v:59                control  mode_switch     killed
-E20   out    beq_out.v:150               data     mode_switch     killed
-E22   dfe    beq_dfe.v:129               data     beq_dfe         killed
-E23   dfe    beq_dfe.v:141               control  beq_dfe         killed
-E24   out    beq_out.v:134               control  agree_ch01/201  killed
-E25   out    beq_out.v:75                control  mode_switch     killed
-E26   mlsd   beq_mlsd.v:63               control  beq_mlsd        killed
-E27   out    beq_out.v:114               control  mode_switch     killed
-E28   ffe    beq_adder_tree.v:74         control  beq_ffe         killed
-E29   dfe    beq_dfe.v:193               control  beq_dfe         killed
-E30   mlsd   beq_mlsd.v:185              control  beq_mlsd        waived
-E31   mlsd   beq_mlsd.v:227              control  beq_mlsd        killed
-E32   ffe    beq_ffe.v:72                data     beq_ffe         killed
-====  =====  ==========================  =======  ==============  ==========
+====  =====  ==========================  =======  ===============  ==========
+id    unit   line (as drawn)             class    test             result
+====  =====  ==========================  =======  ===============  ==========
+E02   regs   beq_top.v:54                control  agree_ch07       waived
+E03   ffe    beq_ffe.v:181               data     beq_ffe          killed
+E04   mlsd   beq_acs.v:80                data     beq_mlsd         equivalent
+E05   mlsd   beq_mlsd.v:130              data     beq_mlsd         killed
+E06   dfe    beq_dfe.v:36                data     beq_dfe          equivalent
+E07   ffe    beq_ffe.v:69                control  beq_ffe          killed
+E10   mlsd   beq_mlsd_branch.v:39        data     beq_mlsd         equivalent
+E11   dfe    beq_dfe.v:126               data     beq_dfe          killed
+E12   dfe    beq_dfe.v:186               data     beq_dfe          killed
+E13   ffe    beq_ffe.v:86                data     beq_ffe          killed
+E15   mlsd   beq_mlsd.v:244              data     beq_mlsd         killed
+E16   ffe    beq_adder_tree.v:75         data     beq_ffe          killed
+E17   mlsd   beq_mlsd.v:242              data     beq_mlsd         killed
+E18   out    beq_out.v:59                control  mode_switch      killed
+E20   out    beq_out.v:150               data     mode_switch      killed
+E22   dfe    beq_dfe.v:129               data     beq_dfe          killed
+E23   dfe    beq_dfe.v:141               control  beq_dfe          killed
+E24   out    beq_out.v:134               control  agree_ch01/201   killed
+E25   out    beq_out.v:75                control  mode_switch      killed
+E26   mlsd   beq_mlsd.v:63               control  beq_mlsd         killed
+E27   out    beq_out.v:114               control  mode_switch      killed
+E28   ffe    beq_adder_tree.v:74         control  beq_ffe          killed
+E29   dfe    beq_dfe.v:193               control  beq_dfe          killed
+E30   mlsd   beq_mlsd.v:185              control  beq_mlsd         waived
+E31   mlsd   beq_mlsd.v:227              control  beq_mlsd         killed
+E32   ffe    beq_ffe.v:72                data     beq_ffe          killed
+E33   regs   beq_regs_coef.v:131         data     adapt_limits     killed
+E34   regs   beq_regs.v:150              control  reg_adapt_reset  killed
+E35   regs   beq_regs.v:308              control  reg_adapt_reset  killed
+E36   dfe    beq_dfe.v:264               control  beq_dfe          killed
+====  =====  ==========================  =======  ===============  ==========
 
-The run ends with 24 rows killed, four proved equivalent and two waived.
+The run ends with 25 rows killed, three proved equivalent and two waived.
 
 - E24 stops the data valid of the build without the MLSD. Its test is a line
   of that build, because ``mode_switch`` runs the default build.
-- E01 keeps the written flag of the level set after a commit. A shadow
-  differs from its active value only after a write, which sets the flag
-  anyway, so a later commit loads the value already active. The proof checks
-  every output of the register block against the unchanged one from reset.
 - E04 sets the ``no_later`` bits for j <= p, which the select never reads. The
   proof covers the ACS step at every position of a window.
 - E10 takes the sign of a sample-to-target difference one bit lower. A target
@@ -290,7 +290,12 @@ The run ends with 24 rows killed, four proved equivalent and two waived.
   error is not a kill, so it is waived.
 - E06 only refuses to elaborate the DFE at 16 lanes. The proof compares the
   changed and the unchanged DFE at 32 lanes, the smallest build that both
-  elaborate, from reset.
+  elaborate, from reset, on every output. The error bits have no reset and
+  load only under the threshold gate, so they are compared once the gate has
+  loaded them.
+- E33 clears bit 0 of every upper limit. The limits test meets the odd
+  upper limits of ``L`` and ``c(-2)``, which it was given for this reason
+  after the row first survived.
 - E30 starts every window with all metrics at -1 instead of 0. Every
   candidate of a step then moves by the same amount, and the compares read
   modular differences, so the decisions do not change and no test can catch

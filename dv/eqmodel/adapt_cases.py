@@ -372,8 +372,9 @@ def commit_case(channel_words, chan):
 def limits_case(channel_words, chan):
     access = Access()
     setup(access, 112, irq=adapt.IRQ_LIMIT)
+    # L and c(-2) meet odd upper limits, so that a lost bit 0 shows
     access.write(10, "LIMIT0", adapt.limit_word(3, 20), 3)         # c(+1) held at its lower limit
-    access.write(12, "LIMIT0", adapt.limit_word(0, 30), adapt.LEVEL)
+    access.write(12, "LIMIT0", adapt.limit_word(0, 31), adapt.LEVEL)
     access.write(14, "LIMIT0", adapt.limit_word(3, -3), 1)         # crossed, the lower limit wins
     access.write(16, "LIMIT0", adapt.limit_word(1, 2), adapt.H1)
     access.read(18, "LIMIT0", 1)
@@ -389,14 +390,14 @@ def limits_case(channel_words, chan):
 
     # the commit stands outside the limits while c(-2) is masked, and its next update clamps it
     access.write(296, "ADAPT_MASK", 1 << 0)
-    access.write(300, "LIMIT0", adapt.limit_word(-2, 2), 0)
+    access.write(300, "LIMIT0", adapt.limit_word(-2, 3), 0)
     access.write(302, "TAP0", 40, 0)
     access.write(304, "COMMIT", 1)
     access.read(306, "TAP0", 0)
     access.write(308, "ADAPT_MASK", 0)
     access.reads_of(320, ("TAP0", "LIMIT_FLAGS", "IRQ_STATUS"))
-    notes = ["limits: c(+1) [3, 20], L [0, 30], c(-1) crossed [3, -3], h1 [1, 2], reset limits written at edges"
-             " 200-206, c(-2) [-2, 2] with 40 committed at edge 304 while masked (edges 297-308), LIMIT interrupt"
+    notes = ["limits: c(+1) [3, 20], L [0, 31], c(-1) crossed [3, -3], h1 [1, 2], reset limits written at edges"
+             " 200-206, c(-2) [-2, 3] with 40 committed at edge 304 while masked (edges 297-308), LIMIT interrupt"
              " enabled"]
     return scenario(channel_words, chan, "adapt_limits", 360, 0, access, notes)
 

@@ -104,7 +104,7 @@ BEQ = {
         "dfe": ["rtl/beq_dfe.v", "rtl/beq_dfe_prefix.v"],
         "mlsd": ["rtl/beq_mlsd.v", "rtl/beq_mlsd_branch.v", "rtl/beq_acs.v"],
         "out": ["rtl/beq_out.v"],
-        "regs": ["rtl/beq_regs.v", "rtl/beq_top.v"],
+        "regs": ["rtl/beq_regs.v", "rtl/beq_regs_coef.v", "rtl/beq_top.v"],
     },
     "SHARES": {
         "ffe": (2, 4),
@@ -114,8 +114,9 @@ BEQ = {
         "regs": (3, 1),
     },
     "DRAWS": [["ffe", "dfe", "mlsd", "out", "regs"]],
-    # E19 and E21 did not build and left the table.
-    "REFILLS": [("refill-1", ["ffe", "mlsd"], 31)],
+    # E19 and E21 did not build and left the table. E01, E08, E09 and E14
+    # lost their lines when the registers and the DFE took the adaptation in.
+    "REFILLS": [("refill-1", ["ffe", "mlsd"], 31), ("refill-2", ["dfe", "regs"], 33)],
     "TESTS": {
         "rtl/beq_ffe.v": "beq_ffe",
         "rtl/beq_adder_tree.v": "beq_ffe",
@@ -125,11 +126,13 @@ BEQ = {
         "rtl/beq_mlsd_branch.v": "beq_mlsd",
         "rtl/beq_acs.v": "beq_mlsd",
         "rtl/beq_out.v": "mode_switch",
-        "rtl/beq_regs.v": "commit",
+        "rtl/beq_regs.v": "reg_adapt_reset",
+        "rtl/beq_regs_coef.v": "adapt_commit",
         "rtl/beq_top.v": "agree_ch07",
     },
     "ROW_TESTS": {
         "E24": "agree_ch01/201",  # data port of the build without the MLSD
+        "E33": "adapt_limits",  # upper limits are reached only there
     },
 }
 

@@ -35,6 +35,12 @@ module e06_lanes (
   wire [  LANES-1:0] gold_err, err;
   wire [  LANES-1:0] gold_esign, esign;
   wire               gold_valid, valid;
+  wire [        3:0] gold_phase, phase;
+  wire [        1:0] gold_prior, prior;
+  wire [9*LANES/16-1:0] gold_sample_y, sample_y;
+  wire [        7:0] gold_level, level;
+  wire [        8:0] gold_isi, isi;
+  wire               gold_gate, gate;
 
   beq_dfe_gold #(
       .LANES(LANES)
@@ -47,10 +53,16 @@ module e06_lanes (
       .y_isi     (y_isi),
       .dac_code  (dac_code),
       .thr_enable(thr_enable),
-      .dfe_dec   (gold_dec),
-      .dfe_err   (gold_err),
-      .dfe_esign (gold_esign),
-      .dfe_valid (gold_valid)
+      .dfe_dec     (gold_dec),
+      .dfe_err     (gold_err),
+      .dfe_esign   (gold_esign),
+      .dfe_valid   (gold_valid),
+      .dfe_phase   (gold_phase),
+      .dfe_prior   (gold_prior),
+      .dfe_sample_y(gold_sample_y),
+      .dfe_level   (gold_level),
+      .dfe_isi     (gold_isi),
+      .thr_gate    (gold_gate)
   );
 
   beq_dfe #(
@@ -64,18 +76,36 @@ module e06_lanes (
       .y_isi     (y_isi),
       .dac_code  (dac_code),
       .thr_enable(thr_enable),
-      .dfe_dec   (dec),
-      .dfe_err   (err),
-      .dfe_esign (esign),
-      .dfe_valid (valid)
+      .dfe_dec     (dec),
+      .dfe_err     (err),
+      .dfe_esign   (esign),
+      .dfe_valid   (valid),
+      .dfe_phase   (phase),
+      .dfe_prior   (prior),
+      .dfe_sample_y(sample_y),
+      .dfe_level   (level),
+      .dfe_isi     (isi),
+      .thr_gate    (gate)
   );
+
+  // The error bits load only under the threshold gate and have no reset, so
+  // they are compared once the gate has loaded them.
+  reg err_loaded = 1'b0;
+
+  always @(posedge clk) if (gold_gate) err_loaded <= 1'b1;
 
   always @* begin
     if (reset_seen && edges == 3'd4) begin
       assert (dec == gold_dec);
-      assert (err == gold_err);
+      if (err_loaded) assert (err == gold_err);
       assert (esign == gold_esign);
       assert (valid == gold_valid);
+      assert (phase == gold_phase);
+      assert (prior == gold_prior);
+      assert (sample_y == gold_sample_y);
+      assert (level == gold_level);
+      assert (isi == gold_isi);
+      assert (gate == gold_gate);
     end
   end
 
