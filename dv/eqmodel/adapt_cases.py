@@ -4,7 +4,7 @@ import numpy as np
 
 from . import adapt, model
 from .adapt import ADDR
-from .gen_cases import code_of, pack_hex
+from .gen_cases import code_of, word_lines
 
 GENERATOR = "dv/eqmodel/gen_cases.py"
 IRQ_ALL = adapt.IRQ_SETTLED | adapt.IRQ_LIMIT | adapt.IRQ_MSE
@@ -157,18 +157,7 @@ class AdaptCase:
     def lines(self):
         _, _, out, _, _ = self.expected()
         lines = self.header()
-        fields = [
-            pack_hex(self.adc, model.ADC_BITS),
-            self.valid.astype(int),
-            pack_hex(self.sent, 2),
-            pack_hex(out["dec"], 2),
-            pack_hex(out["err"], 1),
-            pack_hex(out["esign"], 1),
-            pack_hex(out["mlsd"], 2),
-        ]
-        for adc, valid, sent, dec, err, esign, mlsd in zip(*fields):
-            lines.append(f"word {adc} {valid} {sent} {dec} {err} {esign} {mlsd}")
-        return lines
+        return lines + word_lines(self.adc, self.valid, self.sent, out)
 
     def viterbi_errors(self, out, schedule):
         keep = self.valid

@@ -34,6 +34,19 @@ OPTION_SOLVE_SYMBOLS = 1 << 16
 
 # PACKING
 
+def word_lines(adc, valid, sent, out):
+    fields = [
+        pack_hex(adc, model.ADC_BITS),
+        valid.astype(int),
+        pack_hex(sent, 2),
+        pack_hex(out["dec"], 2),
+        pack_hex(out["err"], 1),
+        pack_hex(out["esign"], 1),
+        pack_hex(out["mlsd"], 2),
+    ]
+    return [f"word {a} {v} {t} {d} {e} {s} {m}" for a, v, t, d, e, s, m in zip(*fields)]
+
+
 def pack_hex(values, bits):
     """Hex strings, most significant digit first, of rows of lane values (W, lanes) of the given width."""
     values = np.asarray(values, dtype=np.int64)
@@ -84,18 +97,7 @@ class Case:
             lines.append(f"viterbi {self.viterbi_errors(out)}")
         for first, taps, level, h1 in self.sets:
             lines.append(f"set {first} " + " ".join(str(int(t)) for t in taps) + f" {int(level)} {int(h1)}")
-        fields = [
-            pack_hex(self.adc, model.ADC_BITS),
-            self.valid.astype(int),
-            pack_hex(self.sent, 2),
-            pack_hex(out["dec"], 2),
-            pack_hex(out["err"], 1),
-            pack_hex(out["esign"], 1),
-            pack_hex(out["mlsd"], 2),
-        ]
-        for adc, valid, sent, dec, err, esign, mlsd in zip(*fields):
-            lines.append(f"word {adc} {valid} {sent} {dec} {err} {esign} {mlsd}")
-        return lines
+        return lines + word_lines(self.adc, self.valid, self.sent, out)
 
     def viterbi_errors(self, out):
         """Symbol errors of a whole-record Viterbi over the valid words, each symbol on its word's target."""
