@@ -90,8 +90,8 @@ Run time
 CI runs the 13 coverage builds and the 99 runs as jobs of its one pool,
 beside the other checks, so coverage has no run time of its own there. In the
 last run of ``.ci/run`` on the 8-core machine, the longest build took
-6.3 minutes, most of it in the C++ compile of the link bench's test program,
-and the whole pool 16.8 minutes.
+6.1 minutes, most of it in the C++ compile of the link bench's test program,
+and the whole pool 16.3 minutes.
 
 Cover points
 ------------
