@@ -83,25 +83,6 @@ module beq_case_reader #(
     return eset_field[index * SET_FIELDS + TAPS + 1];
   endfunction
 
-  // Expected set of word w, an index into the eset lines.
-  function automatic int eset_of(int w);
-    int index = 0;
-    for (int i = 0; i < eset_word.size() && eset_word[i] <= w; i++) index = i;
-    return index;
-  endfunction
-
-  function automatic bit irq_at(int e);
-    bit level = 1'b0;
-    for (int i = 0; i < irq_edge.size() && irq_edge[i] <= e; i++) level = irq_value[i];
-    return level;
-  endfunction
-
-  function automatic bit freeze_at(int w);
-    bit level = 1'b0;
-    for (int i = 0; i < freeze_word.size() && freeze_word[i] <= w; i++) level = freeze_value[i];
-    return level;
-  endfunction
-
   // Last case edge with an expected result: the last word, access, set or
   // irq change.
   function automatic int last_edge();
@@ -140,15 +121,6 @@ module beq_case_reader #(
     end
   endfunction
 
-  function automatic bit is_hex(string token, int bits);
-    if (token.len() != (bits + 3) / 4) return 0;
-    for (int i = 0; i < token.len(); i++) begin
-      byte c = token[i];
-      if (!((c >= "0" && c <= "9") || (c >= "a" && c <= "f") || (c >= "A" && c <= "F"))) return 0;
-    end
-    return 1;
-  endfunction
-
   function automatic bit is_short_hex(string token, int digits);
     if (token.len() == 0 || token.len() > digits) return 0;
     for (int i = 0; i < token.len(); i++) begin
@@ -156,6 +128,10 @@ module beq_case_reader #(
       if (!((c >= "0" && c <= "9") || (c >= "a" && c <= "f") || (c >= "A" && c <= "F"))) return 0;
     end
     return 1;
+  endfunction
+
+  function automatic bit is_hex(string token, int bits);
+    return token.len() == (bits + 3) / 4 && is_short_hex(token, token.len());
   endfunction
 
   function automatic bit is_real(string token);
