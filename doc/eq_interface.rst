@@ -114,14 +114,33 @@ commit in the same write and over an adaptation update at the same edge.
 
 Coefficients reset when the block resets; the formats are:
 
-========  ==============  ======  ==================  ===========
-name      format          LSB     range               reset value
-========  ==============  ======  ==================  ===========
-tap       8-bit signed    1/64    -2 to 127/64        main 64,
-                                                      others 0
-``L``     8-bit unsigned  y LSB   0 to 255            32
-``h1``    8-bit signed    1/128   -1 to 127/128       0
-========  ==============  ======  ==================  ===========
+========  ===============  ==========  ===================  ===========
+name      format           LSB         range                reset value
+========  ===============  ==========  ===================  ===========
+tap       10-bit signed    1/256       -2 to 511/256        main 256,
+                                                            others 0
+``L``     10-bit unsigned  y LSB / 4   0 to 1023 (0 to      128 (32.0)
+                                       255.75 y LSBs)
+``h1``    8-bit signed     1/128       -1 to 127/128        0
+========  ===============  ==========  ===================  ===========
+
+In the formulas below ``L`` is the register value, in quarters of a y LSB.
+
+*Limits.* Every adapted coefficient has a lower and an upper limit (its
+LIMIT register). Limits are shadowed like the coefficients: a LIMIT write
+loads the shadow and marks the limit written, and the written limits load
+into the limits in force at the next commit or coefficient reset edge, where
+a limit written counts as a coefficient written for the rule that a commit
+with nothing written changes nothing. At every commit and coefficient reset
+edge, after the loads of that edge, every adapted coefficient of the new set
+(committed, taken from an adaptation boundary at that edge, or held) whose
+value lies outside the limits in force after the edge is clamped to them, the
+upper limit first and then the lower one, so the lower limit wins where the
+two cross. Its integrator takes the clamped value with a zero fraction, and
+its bit of LIMIT_FLAGS and IRQ_STATUS.LIMIT are set one edge later, as for
+an update. Updates
+clamp against the limits in force (see Adaptation), so every set in use lies
+within the limits in force when it became active.
 
 Registers and flags name a coefficient by its index ``c``: ``c = j + 2`` for
 the tap ``c(j)`` (0 to 10, 2 is the main tap), 11 for ``L`` and 12 for
@@ -136,10 +155,10 @@ invalid word) and ``c(j)`` the taps of the word of symbol ``k``:
 
 ``S(k) = sum over j = -2 .. FFE_POST of c(j)·x(k - j)``
 
-``y(k) = sat9((S(k) + 16) >>> 5)``
+``y(k) = sat9((S(k) + 64) >>> 7)``
 
 The shift is arithmetic, so the rounding is half up, and ``sat9`` clamps to
--256 to 255. ``S`` is exact (19 bits hold every sum). The LSB of ``y`` is half
+-256 to 255. ``S`` is exact (21 bits hold every sum). The LSB of ``y`` is half
 an ADC LSB. Symbols before the first word after reset count as zero samples.
 
 Target and DFE
@@ -150,17 +169,19 @@ amplitude ``a`` after a symbol of amplitude ``b``, where
 
 ``P = (L·h1 + 64) >>> 7``
 
-is the post-cursor of the target in y LSBs (-255 to 253). ``L`` and ``P`` are
-those of the word being decided.
+is the post-cursor of the target in quarters of a y LSB (-1023 to 1015), like
+``L``. ``L`` and ``P`` are those of the word being decided.
 
-The DFE decides symbol ``k`` from the slicer input ``z(k) = y(k) - P·a(k-1)``,
-where ``a(k-1)`` is its own previous decision:
+The DFE decides symbol ``k`` from the slicer input
+``z(k) = 4·y(k) - P·a(k-1)``, in quarters of a y LSB, where ``a(k-1)`` is its
+own previous decision:
 
 ``d(k) = [z(k) >= -2L] + [z(k) >= 0] + [z(k) >= 2L]``
 
-``d(k)`` is the level index and ``a(k) = 2d(k) - 3``. The error sign is 1
-when ``z(k) - L·a(k)`` is negative and 0 otherwise. The error-slicer bit is 1
-when the threshold compare is enabled (CTRL.THR_EN) and ``z(k) > 2·code``,
+``d(k)`` is the level index and ``a(k) = 2d(k) - 3``. The error is
+``e(k) = z(k) - L·a(k)`` (14 bits hold it), and the error sign is 1 when
+``e(k)`` is negative and 0 otherwise. The error-slicer bit is 1 when the
+threshold compare is enabled (CTRL.THR_EN) and ``z(k) > 8·code``,
 where ``code`` is ``dac_code`` as a signed number, and 0 while the compare is
 disabled. ``dac_code`` and THR_EN are registered. The values sampled at edge
 ``m`` apply to the bits registered at edge ``m + 1``, so a write of CTRL at
@@ -185,7 +206,10 @@ valid or not, and the target ``L`` and ``P`` of word ``w`` alone.
 At window step ``s`` (``s = 0`` to 31, symbol ``k0 + s``) the branch metric
 of the transition from state ``p`` to state ``q`` is
 
-``e = y(k0 + s) - t(2q - 3, 2p - 3)``
+``e = y(k0 + s) - T(2q - 3, 2p - 3)``
+
+where ``T(a, b) = (L·a + P·b + 2) >>> 2`` is the target rounded to whole y
+LSBs, half up.
 
 ``bm = (min(|e|, 63)^2) >> 4``
 
@@ -244,7 +268,7 @@ MLSD refuses a write of MODE = 1 with PSLVERR and keeps the register at 0.
 Adaptation
 ----------
 
-The adaptation is sign-sign LMS. It adapts every tap except the main tap,
+The adaptation is sign-error LMS. It adapts every tap except the main tap,
 which only software sets, and ``L`` and ``h1``: these are the adapted
 coefficients. It runs on one lane in 16 of every word.
 
@@ -261,42 +285,47 @@ The sampled lanes of word ``n`` are ``l = 16i + φ(n)`` for ``i = 0`` to
 ``LANES/16 - 1``. The phase rotates whether or not the adaptation runs, and
 the monitors use the same lanes.
 
-*Signs.* For a sampled symbol ``k`` of word ``n``, with the DFE's decisions
-and error sign for it:
+*Regressors.* For a sampled symbol ``k`` of word ``n``, with the DFE's
+decisions and error sign for it:
 
-- ``se = -1`` if the error sign of ``k`` is 1 (``z(k) - L·a(k) < 0``), else
-  ``+1``;
-- ``sa0 = -1`` if ``d(k)`` is 0 or 1, else ``+1``; ``sa1`` is the same for
-  ``d(k-1)``, the DFE's own previous decision (for lane 0 the decision that
-  the DFE used for it, see Target and DFE);
-- ``sx(j) = -1`` if ``x(k - j) < 0``, else ``+1`` (``x`` as in the FFE, zero in
-  an invalid word and before the first word after reset).
+- ``se = -1`` if the error sign of ``k`` is 1 (``e(k) < 0``), else ``+1``;
+- ``a0 = a(k) = 2d(k) - 3``, and ``a1 = 2d(k-1) - 3`` with ``d(k-1)`` the
+  DFE's own previous decision (for lane 0 the decision that the DFE used for
+  it, see Target and DFE);
+- ``x(k - j)`` the ADC sample as the FFE takes it (zero in an invalid word and
+  before the first word after reset). For the pre-cursor taps of the last two
+  lanes of a word these are lanes 0 and 1 of the next word, and for the
+  post-cursor taps of the first lanes the last lanes of the previous word.
 
-The update count of each adapted coefficient over the sampled lanes of the
+The update sum of each adapted coefficient over the sampled lanes of the
 word is
 
-- tap ``c(j)``, ``j ≠ 0``: ``u = sum of -se·sx(j)``
-- ``L``: ``u = sum of se·sa0``
-- ``h1``: ``u = sum of se·sa1``
+- tap ``c(j)``, ``j ≠ 0``: ``u = sum of -se·x(k - j)``
+- ``L``: ``u = sum of se·a0``
+- ``h1``: ``u = sum of se·a1``
 
-so ``|u| <= LANES/16``.
+so ``|u| <= 64·LANES/16`` for a tap and ``|u| <= 3·LANES/16`` for ``L`` and
+``h1``.
 
 *Integrators.* Every adapted coefficient has an integrator ``I`` with
-``F = 15`` fraction bits below the coefficient's LSB; the coefficient it
+``F = 20`` fraction bits below the coefficient's LSB; the coefficient it
 stands for is ``floor(I / 2^F)``. At the update edge ``n + 11`` of an
 adaptation word, every adapted coefficient whose bit in ADAPT_MASK is 0
 takes
 
-``I' = I + u·2^(F - mu)``
+``I' = I + ((u·2^F) >>> (mu + G))``
 
-where ``mu`` is the gear's step shift (0 to 15). ``I'`` is then clamped to
+where ``mu`` is the gear's step shift (0 to 15), ``G = 5`` for the taps and
+``G = 0`` for ``L`` and ``h1``, and the shift is arithmetic (rounding toward
+minus infinity). ``I'`` is then clamped to
 the coefficient's limits ``lo`` and ``hi`` (its LIMIT register): above
 ``hi·2^F + 2^F - 1`` it becomes that value, then below ``lo·2^F`` it becomes
 ``lo·2^F``, so the lower limit wins where the two cross. A clamp sets the
 coefficient's bit of LIMIT_FLAGS, except where a commit or coefficient
 reset at that edge discards the update. Masked coefficients keep ``I``. The
-mask, the limits and U are those seen by logic at the update edge. Limits do not apply to commits: a committed value outside them stands
-until the coefficient's next update clamps it.
+mask, the limits in force and U are those seen by logic at the update edge.
+A commit or coefficient reset at the same edge clamps the new set to the
+limits it loads (see Coefficient set).
 
 *Set boundaries.* A set counter counts adaptation words at their update
 edges. The update edge of an adaptation word is an adaptation boundary when
@@ -342,15 +371,16 @@ PERIOD_LOG2 are those seen by logic at edge ``n + 10``, and software changes
 them only while EN is 0.
 
 *Error.* For each sampled lane of a window word,
-``e = y(k) - P·a(k-1) - L·a(k)`` with the word's ``L`` and ``P`` and the DFE's
-decisions (the same value as the DFE's ``z(k) - L·a(k)``). ``|e|`` is
-saturated at 255 and squared (16 bits). MSE is the sum of the squares over
+``e = 4·y(k) - P·a(k-1) - L·a(k)`` with the word's ``L`` and ``P`` and the
+DFE's decisions (the DFE's ``e(k)``, in quarters of a y LSB). ``|e|`` is
+saturated at 1,023 and squared (20 bits). MSE is the sum of the squares over
 the window (the window words from the last word with ``q = 0`` up to word
 ``n``), saturated at ``2^32 - 1``; it loads at edge ``n + 12`` for the
 window's last word ``n``, and MON_STATUS.WINDOWS adds one at the same edge.
 If the sum is above MSE_THR as seen by logic at edge ``n + 12``,
 IRQ_STATUS.MSE is set at edge ``n + 13``. The
-mean-squared error per sample is MSE divided by ``2^W·LANES/16``.
+mean-squared error per sample in y LSBs squared is MSE divided by
+``16·2^W·LANES/16``.
 
 *Disagreement.* The data port registers word ``n`` at edge ``n + 42`` when
 it carries the MLSD path. For every window word that the data port carries
@@ -380,7 +410,9 @@ write of 1 to it; an event at the edge of the clearing write wins:
 
 - SETTLED, at the edge after the settled flag rises;
 - LIMIT, at edge ``n + 12`` when the update of word ``n`` clamped any
-  coefficient; LIMIT_FLAGS sets the coefficient's bit at the same edge;
+  coefficient, and at edge ``b + 1`` when a commit or coefficient reset at
+  edge ``b`` clamped any; LIMIT_FLAGS sets the coefficient's bit at the same
+  edge;
 - MSE, at edge ``n + 13`` when the window ending with word ``n`` summed
   above MSE_THR.
 
@@ -426,8 +458,9 @@ commit or coefficient reset edge.
 
 For the coefficient checks the testbench reads the active set at the FFE's
 input under the nets ``beq_coef_taps``, ``beq_coef_level`` and
-``beq_coef_h1`` of ``beq_top``. ``beq_coef_taps`` has ``8·(FFE_POST + 3)``
-bits with ``c(j)`` at ``[8(j+2)+7 : 8(j+2)]``, and each net holds the active
+``beq_coef_h1`` of ``beq_top``. ``beq_coef_taps`` has ``10·(FFE_POST + 3)``
+bits with ``c(j)`` at ``[10(j+2)+9 : 10(j+2)]``, ``beq_coef_level`` has 10
+bits and ``beq_coef_h1`` 8, and each net holds the active
 register after the edge.
 
 Registers
@@ -475,16 +508,17 @@ offset  name          type  fields (reset value)
                             at ``m`` is 1 and ``adapt_freeze`` sampled at ``m``
                             is 0, [1] SLOW gear, [2] SETTLED
 0x034   LIMIT_FLAGS   W1C   [12:0] one bit a coefficient index, set when an
-                            update of the coefficient was clamped (0); bit 2
+                            update, commit or coefficient reset of the
+                            coefficient was clamped (0); bit 2
                             (the main tap) reads 0
 0x038   SETTLE_CTRL   RW    [15:0] SETS, boundaries without a move of more
                             than 1 before the flag sets (64)
 0x03C   MON_CTRL      RW    [0] EN monitor enable (0), [11:8] WIN_LOG2 (10),
                             [15:12] PERIOD_LOG2 (10)
 0x040   TAP0..10      RW    one word per tap at 0x040 + 4j for ``c(j - 2)``:
-                            [7:0] shadow on write, active value on read,
+                            [9:0] shadow on write, active value on read,
                             sign-extended to 32 bits
-0x070   LEVEL         RW    [7:0] ``L``, shadow on write, active on read
+0x070   LEVEL         RW    [9:0] ``L``, shadow on write, active on read
 0x074   H1            RW    [7:0] ``h1``, shadow on write, active on read,
                             sign-extended
 0x078   IRQ_STATUS    W1C   [0] SETTLED, [1] LIMIT, [2] MSE (0)
@@ -494,15 +528,17 @@ offset  name          type  fields (reset value)
                             (0)
 0x088   MSE_THR       RW    [31:0] threshold of IRQ_STATUS.MSE (0xFFFFFFFF)
 0x08C   MON_STATUS    RO    [15:0] WINDOWS, windows completed, wrapping (0)
-0x0C0   LIMIT0..12    RW    one word a coefficient index at 0x0C0 + 4c: [7:0]
-                            lower limit, [15:8] upper limit, signed for taps
-                            and ``h1`` (0x7F80), unsigned for ``L`` (0xFF00);
-                            the main tap's word reads 0 and ignores writes
-                            without an error
+0x0C0   LIMIT0..12    RW    one word a coefficient index at 0x0C0 + 4c, shadow
+                            on write, limits in force on read: [9:0] lower
+                            limit, [25:16] upper limit, signed for taps
+                            (0x01FF0200), unsigned for ``L`` (0x03FF0000);
+                            for ``h1`` [7:0] lower and [23:16] upper, signed
+                            (0x007F0080); the main tap's word reads 0 and
+                            ignores writes without an error
 ======  ============  ====  ====================================================
 
-A read of a coefficient register returns the active value, so a written value
-reads back only after its commit.
+A read of a coefficient or LIMIT register returns the active value or the
+limits in force, so a written value reads back only after its commit.
 
 Reset
 -----
@@ -569,4 +605,10 @@ boundary at one edge                       edge
 adaptation word is sampled                 updated at its update edge
 MON_CTRL.EN falling inside a window        the window gives no result
 W1C write and a setting event at one edge  the bit is 1 after the edge
+LIMIT write below the value in use         the set in use and its limits
+                                           are unchanged until the next
+                                           commit, which loads the limit and
+                                           clamps the coefficient to it
+commit of a value beyond its limit         the value is clamped at the
+                                           commit edge and flagged
 =========================================  =================================

@@ -75,6 +75,9 @@ localparam integer BEQ_IRQS           = 3;
 // MSE_THR
 localparam [31:0] BEQ_MSE_THR_RESET   = 32'hFFFFFFFF;
 
-// LIMITS: [7:0] lower, [15:8] upper
-localparam [15:0] BEQ_LIMIT_SIGNED_RESET   = 16'h7F80;
-localparam [15:0] BEQ_LIMIT_UNSIGNED_RESET = 16'hFF00;
+// LIMITS: lower at bit 0, upper at bit 16, each in its coefficient's own format
+localparam integer BEQ_LIMIT_LOWER_LSB = 0;
+localparam integer BEQ_LIMIT_UPPER_LSB = 16;
+localparam [31:0] BEQ_LIMIT_TAP_RESET   = 32'h01FF_0200;
+localparam [31:0] BEQ_LIMIT_LEVEL_RESET = 32'h03FF_0000;
+localparam [31:0] BEQ_LIMIT_H1_RESET    = 32'h007F_0080;
