@@ -315,3 +315,42 @@ partner's best preset, so no detector makes an error on them, and on a
 noise-stressed copy the FFE makes the target's post-cursor from the noise as
 well, so the MLSD makes more errors than the DFE. The figures and the open
 item are in the known issues.
+
+Revision: coefficient formats and sign-error adaptation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptation target was missed with taps of 1/64, whole-LSB ``L`` and
+``P`` and sign-sign LMS, so the plan moved to taps of 1/256, ``L`` and ``P``
+with two fraction bits, sign-error LMS and a second MLSD gain measurement on
+a receiver-ISI copy of the channels. The revised plan was reviewed the same
+way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - EQ-06
+     - On the receiver-ISI copy with the outer level at three quarters of full scale, a main cursor of 16 and one post-cursor of 8 give 72 on (+3, +3), clipped to 63 on one sample in 8, so the DFE errors and the LMS error would measure clipping. A starting ``L`` above 1.5 times the channel's level gives sign-error LMS no drift in ``L``.
+     - high
+     - The copy's ADC gain is set from the peak of the received signal, with a clip rate of at most 1e-6, and its tests commit a starting ``L`` from that gain. The specification states the range of starting ``L`` from which the adaptation converges (Adaptation, Starting L).
+     - clip rate of the copy on the model (``make gain-rx-isi``), ``adapt_l_low`` and ``adapt_l_high`` (adaptation from both ends of the range)
+   * - EQ-07
+     - 100 DFE errors cannot resolve "at most half": an MLSD at a true ratio of 0.45 reads 51 or more errors about one time in eight.
+     - medium
+     - At least 1,000 DFE errors on records of 2^22 symbols or more, run on the bit-exact model, with a 400-word slice of every record run on the RTL against the model. The frozen ``h1`` = 0.5 setting also runs on the copy.
+     - gain table of the copy (``make gain-rx-isi``), ``rx_isi_ch01`` to ``rx_isi_ch12`` and ``rx_isi_h05_ch01`` to ``rx_isi_h05_ch12``
+   * - EQ-08
+     - A limit written below the coefficient in use leaves the set outside its limits until the next boundary, and a committed value beyond its limit loads as written.
+     - medium
+     - Limits are shadowed and load with the commit or coefficient reset. At that edge every adapted coefficient of the new set is clamped to the limits in force and flagged.
+     - ``adapt_limit_below``, ``adapt_commit_beyond``, ``limit_commit``, the bound checker's limit property, the formal proof of the limits
+   * - EQ-09
+     - At phases 14 and 15 the pre-cursor regressors of the last two lanes need lanes 0 and 1 of the next word, and a model written from the same text would agree with an RTL that took them from the current word.
+     - low
+     - The specification names the next word's lanes 0 and 1, taken one word later as the FFE takes them.
+     - ``adapt_phase_edge`` (a record whose lanes 0 and 1 alternate in sign from word to word, so the two choices differ), the unit test ``beq_adapt`` at phases 14 and 15
