@@ -19,9 +19,9 @@ module beq_top_checker #(
     input logic                      pready,
     input logic                      pslverr,
     input logic                      irq,
-    input logic [8*(FFE_POST+3)-1:0] beq_coef_taps,
-    input logic [               7:0] beq_coef_level,
-    input logic [               7:0] beq_coef_h1,
+    input logic [10*(FFE_POST+3)-1:0] beq_coef_taps,
+    input logic [                9:0] beq_coef_level,
+    input logic [                7:0] beq_coef_h1,
     input logic                      beq_gate_mlsd,
     input logic                      beq_gate_adapt,
     input logic                      beq_gate_mon,
@@ -151,7 +151,6 @@ module beq_top_checker #(
   // REGISTERS FOLLOWED FROM THE APB
   logic                    adapt_enable;
   logic [BEQ_COEFS-1:0]    adapt_mask;
-  logic [15:0]             limit          [BEQ_COEFS];
   logic                    mode_register;
   logic                    thr_enable;
   logic                    mon_enable;
@@ -161,11 +160,6 @@ module beq_top_checker #(
 
   function automatic bit adapted(int c);
     return c != BEQ_FFE_PRE && (c < NTAPS || c == BEQ_COEF_L || c == BEQ_COEF_H1);
-  endfunction
-
-  function automatic logic [15:0] limit_reset(int c);
-    if (!adapted(c)) return 16'd0;
-    return c == BEQ_COEF_L ? BEQ_LIMIT_UNSIGNED_RESET : BEQ_LIMIT_SIGNED_RESET;
   endfunction
 
   always @(posedge rx_clk or negedge rst_n) begin
@@ -178,7 +172,6 @@ module beq_top_checker #(
       win_log2      <= BEQ_MON_WIN_RESET;
       period_log2   <= BEQ_MON_PERIOD_RESET;
       irq_enable    <= '0;
-      for (int c = 0; c < BEQ_COEFS; c++) limit[c] <= limit_reset(c);
     end else if (write_done) begin
       case (offset)
         BEQ_REG_ADAPT_CTRL: adapt_enable <= pwdata[BEQ_ADAPT_EN];
@@ -192,9 +185,7 @@ module beq_top_checker #(
         end
         BEQ_REG_ADAPT_MASK:
         for (int c = 0; c < BEQ_COEFS; c++) adapt_mask[c] <= adapted(c) && pwdata[c];
-        default:
-        for (int c = 0; c < BEQ_COEFS; c++)
-          if (offset == BEQ_REG_LIMIT0 + 12'(4 * c) && adapted(c)) limit[c] <= pwdata[15:0];
+        default: ;
       endcase
     end
   end
@@ -219,65 +210,214 @@ module beq_top_checker #(
   wire update_now = adapt_history[BEQ_LAT_UPDATE-1];
 
   // COEFFICIENT SET
-  // Shadow, written flags and active set rebuilt from the APB writes. An
-  // adapted coefficient is known exactly until an adaptation update, and
-  // again from its next commit or coefficient reset.
-  logic [7:0] shadow   [COEFS];
-  logic [7:0] active   [COEFS];
-  logic       written  [COEFS];
-  logic       known    [COEFS];
-  logic [7:0] reset_set[COEFS];
+  // Shadows, written flags, limits and the active set rebuilt from the APB
+  // writes. Positions 0 to NTAPS-1 of the local set are the taps, then L and
+  // h1. An adapted coefficient is known exactly until an adaptation update,
+  // and again from its next commit or coefficient reset.
+  localparam int TAP_W = BEQ_COEF_W;
+  localparam int LOCAL_L = NTAPS;
+  localparam int LOCAL_H1 = NTAPS + 1;
+
+  int   coef_now      [COEFS];  // the nets, each in its own format
+  int   shadow        [COEFS];
+  int   active        [COEFS];
+  logic written       [COEFS];
+  logic known         [COEFS];
+  int   limit_shadow_lo[COEFS];
+  int   limit_shadow_hi[COEFS];
+  logic limit_written [COEFS];
+  int   limit_lo      [COEFS];  // limits in force
+  int   limit_hi      [COEFS];
 
   always_comb begin
-    for (int c = 0; c < COEFS; c++) reset_set[c] = 8'd0;
-    reset_set[BEQ_FFE_PRE] = BEQ_MAIN_RESET;
-    reset_set[NTAPS]       = BEQ_LEVEL_RESET;
-    reset_set[NTAPS+1]     = BEQ_H1_RESET;
+    for (int c = 0; c < NTAPS; c++) coef_now[c] = int'($signed(beq_coef_taps[TAP_W*c+:TAP_W]));
+    coef_now[LOCAL_L]  = int'(beq_coef_level);
+    coef_now[LOCAL_H1] = int'($signed(beq_coef_h1));
   end
 
-  // Coefficient index of position c of the local set.
+  // RESET VALUES
+  function automatic int reset_value(int c);
+    if (c == BEQ_FFE_PRE) return int'(BEQ_MAIN_RESET);
+    if (c == LOCAL_L) return int'(BEQ_LEVEL_RESET);
+    if (c == LOCAL_H1) return int'($signed(BEQ_H1_RESET));
+    return 0;
+  endfunction
+
+  function automatic int lower_reset(int c);
+    if (c == LOCAL_L) return 0;
+    if (c == LOCAL_H1) return -(1 << (BEQ_H1_W - 1));
+    return -(1 << (TAP_W - 1));
+  endfunction
+
+  function automatic int upper_reset(int c);
+    if (c == LOCAL_L) return (1 << BEQ_LEVEL_W) - 1;
+    if (c == LOCAL_H1) return (1 << (BEQ_H1_W - 1)) - 1;
+    return (1 << (TAP_W - 1)) - 1;
+  endfunction
+
+  // Coefficient index of position c of the local set, and the reverse.
   function automatic int global_index(int c);
-    if (c == NTAPS) return BEQ_COEF_L;
-    if (c == NTAPS + 1) return BEQ_COEF_H1;
+    if (c == LOCAL_L) return BEQ_COEF_L;
+    if (c == LOCAL_H1) return BEQ_COEF_H1;
     return c;
   endfunction
 
+  function automatic int local_index(int g);
+    if (g == BEQ_COEF_L) return LOCAL_L;
+    if (g == BEQ_COEF_H1) return LOCAL_H1;
+    return g < NTAPS ? g : -1;
+  endfunction
+
+  function automatic bit local_adapted(int c);
+    return c != BEQ_FFE_PRE;
+  endfunction
+
   function automatic int coef_index(logic [11:0] address);
-    if (address == BEQ_REG_LEVEL) return NTAPS;
-    if (address == BEQ_REG_H1) return NTAPS + 1;
+    if (address == BEQ_REG_LEVEL) return LOCAL_L;
+    if (address == BEQ_REG_H1) return LOCAL_H1;
     for (int j = 0; j < NTAPS; j++) if (address == BEQ_REG_TAP0 + 12'(4 * j)) return j;
     return -1;
   endfunction
 
+  // Local position of the LIMIT word at an address, -1 for the main tap,
+  // taps the build does not have and other addresses.
+  function automatic int limit_index(logic [11:0] address);
+    for (int g = 0; g < BEQ_COEFS; g++)
+      if (address == BEQ_REG_LIMIT0 + 12'(4 * g) && adapted(g)) return local_index(g);
+    return -1;
+  endfunction
+
+  // One field of a register word in the format of position c.
+  function automatic int field(int c, logic [31:0] word, int lsb);
+    if (c == LOCAL_L) return int'(word[lsb+:BEQ_LEVEL_W]);
+    if (c == LOCAL_H1) return int'($signed(word[lsb+:BEQ_H1_W]));
+    return int'($signed(word[lsb+:TAP_W]));
+  endfunction
+
+  function automatic logic [31:0] coef_word(int c, int value);
+    if (c == LOCAL_L) return 32'(unsigned'(BEQ_LEVEL_W'(value)));
+    if (c == LOCAL_H1) return 32'(signed'(BEQ_H1_W'(value)));
+    return 32'(signed'(TAP_W'(value)));
+  endfunction
+
+  function automatic logic [31:0] limit_word(int c, int lo, int hi);
+    if (c == LOCAL_H1)
+      return (32'(BEQ_H1_W'(hi)) << BEQ_LIMIT_UPPER_LSB) | (32'(BEQ_H1_W'(lo)) << BEQ_LIMIT_LOWER_LSB);
+    return (32'(TAP_W'(hi)) << BEQ_LIMIT_UPPER_LSB) | (32'(TAP_W'(lo)) << BEQ_LIMIT_LOWER_LSB);
+  endfunction
+
+  // Upper limit first, then the lower one, so the lower limit wins where the
+  // two cross.
+  function automatic int clamp(int value, int lo, int hi);
+    if (value > hi) value = hi;
+    if (value < lo) value = lo;
+    return value;
+  endfunction
+
+  function automatic bit inside_limits(int value, int lo, int hi);
+    return value == clamp(value, lo, hi);
+  endfunction
+
+  // A commit with neither a coefficient nor a limit written changes nothing.
+  logic anything_written;
+  logic load_now;
+
+  always_comb begin
+    anything_written = 1'b0;
+    for (int c = 0; c < COEFS; c++) anything_written |= written[c] || limit_written[c];
+  end
+
+  assign load_now = coef_reset_now || (commit_now && anything_written);
+
+  // Limits in force after the edge, and what the edge loads.
+  int   next_lo    [COEFS];
+  int   next_hi    [COEFS];
+  int   loaded     [COEFS];
+  logic loaded_known[COEFS];
+
+  always_comb begin
+    for (int c = 0; c < COEFS; c++) begin
+      next_lo[c] = (load_now && limit_written[c]) ? limit_shadow_lo[c] : limit_lo[c];
+      next_hi[c] = (load_now && limit_written[c]) ? limit_shadow_hi[c] : limit_hi[c];
+      if (coef_reset_now) begin
+        loaded[c]       = reset_value(c);
+        loaded_known[c] = 1'b1;
+      end else if (written[c]) begin
+        loaded[c]       = shadow[c];
+        loaded_known[c] = 1'b1;
+      end else begin
+        loaded[c]       = active[c];
+        loaded_known[c] = known[c] && !(update_now && local_adapted(c));
+      end
+      if (local_adapted(c)) loaded[c] = clamp(loaded[c], next_lo[c], next_hi[c]);
+    end
+  end
+
+  // Coefficients that a load edge clamped, flagged one edge later, and the
+  // flags that must read 1 until software clears them.
+  logic [BEQ_COEFS-1:0] clamp_pending;
+  logic [BEQ_COEFS-1:0] clamp_flags;
+  logic                 clamp_irq;
+
   always @(posedge rx_clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < COEFS; c++) begin
-        shadow[c]  <= reset_set[c];
-        active[c]  <= reset_set[c];
-        written[c] <= 1'b0;
-        known[c]   <= 1'b1;
+        shadow[c]          <= reset_value(c);
+        active[c]          <= reset_value(c);
+        written[c]         <= 1'b0;
+        known[c]           <= 1'b1;
+        limit_shadow_lo[c] <= lower_reset(c);
+        limit_shadow_hi[c] <= upper_reset(c);
+        limit_written[c]   <= 1'b0;
+        limit_lo[c]        <= lower_reset(c);
+        limit_hi[c]        <= upper_reset(c);
       end
-    end else if (coef_reset_now) begin
-      for (int c = 0; c < COEFS; c++) begin
-        shadow[c]  <= reset_set[c];
-        active[c]  <= reset_set[c];
-        written[c] <= 1'b0;
-        known[c]   <= 1'b1;
-      end
+      clamp_pending <= '0;
+      clamp_flags   <= '0;
+      clamp_irq     <= 1'b0;
     end else begin
-      for (int c = 0; c < COEFS; c++) begin
-        if (commit_now && written[c]) begin
-          active[c] <= shadow[c];
-          known[c]  <= 1'b1;
-        end else if (update_now && c != BEQ_FFE_PRE) begin
-          known[c] <= 1'b0;
+      // LOAD EDGES
+      clamp_pending <= '0;
+      if (load_now) begin
+        for (int c = 0; c < COEFS; c++) begin
+          active[c]        <= loaded[c];
+          known[c]         <= loaded_known[c];
+          limit_lo[c]      <= next_lo[c];
+          limit_hi[c]      <= next_hi[c];
+          written[c]       <= 1'b0;
+          limit_written[c] <= 1'b0;
+          if (coef_reset_now) shadow[c] <= reset_value(c);
+          if (loaded_known[c] && local_adapted(c) &&
+              loaded[c] != (coef_reset_now ? reset_value(c) : written[c] ? shadow[c] : active[c]))
+            clamp_pending[global_index(c)] <= 1'b1;
         end
+      end else begin
+        for (int c = 0; c < COEFS; c++) if (update_now && local_adapted(c)) known[c] <= 1'b0;
+        if (commit_now) for (int c = 0; c < COEFS; c++) written[c] <= 1'b0;
       end
+
+      // SHADOW WRITES
       if (write_done && coef_index(offset) >= 0) begin
-        shadow[coef_index(offset)]  <= pwdata[7:0];
+        shadow[coef_index(offset)]  <= field(coef_index(offset), pwdata, 0);
         written[coef_index(offset)] <= 1'b1;
-      end else if (commit_now) begin
-        for (int c = 0; c < COEFS; c++) written[c] <= 1'b0;
+      end
+      if (write_done && limit_index(offset) >= 0) begin
+        limit_shadow_lo[limit_index(offset)] <= field(limit_index(offset), pwdata, BEQ_LIMIT_LOWER_LSB);
+        limit_shadow_hi[limit_index(offset)] <= field(limit_index(offset), pwdata, BEQ_LIMIT_UPPER_LSB);
+        limit_written[limit_index(offset)]   <= 1'b1;
+      end
+
+      // FLAGS OF COMMIT CLAMPS
+      // A clearing write loses against an event at its own edge.
+      begin
+        logic [BEQ_COEFS-1:0] flags;
+        logic                 irq_bit;
+        flags   = clamp_flags;
+        irq_bit = clamp_irq;
+        if (write_done && offset == BEQ_REG_LIMIT_FLAGS) flags &= ~pwdata[BEQ_COEFS-1:0];
+        if (write_done && offset == BEQ_REG_IRQ_STATUS && pwdata[BEQ_IRQ_LIMIT]) irq_bit = 1'b0;
+        clamp_flags <= flags | clamp_pending;
+        clamp_irq   <= irq_bit || clamp_pending != '0;
       end
     end
   end
@@ -285,10 +425,10 @@ module beq_top_checker #(
   logic [COEFS-1:0] set_mismatch;
 
   always_comb
-    for (int c = 0; c < COEFS; c++) set_mismatch[c] = known[c] && coef_set[8*c+:8] != active[c];
+    for (int c = 0; c < COEFS; c++) set_mismatch[c] = known[c] && coef_now[c] != active[c];
 
   assert property (@(posedge rx_clk) disable iff (!rst_n) set_mismatch == '0)
-  else $error("beq: active coefficient set 0x%h differs from the written set in coefficients 0x%h",
+  else $error("beq: active coefficient set 0x%h differs from the written set in positions 0x%h",
               $sampled(coef_set), $sampled(set_mismatch));
 
   // The set changes only at an edge that can be a set boundary.
@@ -302,53 +442,46 @@ module beq_top_checker #(
   else $error("beq: coefficient set changed at an edge without a commit, coefficient reset or update");
 
   // LIMITS
-  // A coefficient that moved at an update edge, unmasked and not loaded by a
-  // commit there, lies within the limits that logic saw at that edge.
-  logic [7:0]       coef_before   [COEFS];
-  logic [15:0]      limit_before  [COEFS];
-  logic             checked_before[COEFS];
+  // Every set in use lies within the limits in force for it. The limits in
+  // force change only at a commit or coefficient reset edge, which clamps the
+  // set it makes, so the check holds at every edge.
   logic [COEFS-1:0] limit_violation;
-
-  always @(posedge rx_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < COEFS; c++) begin
-        coef_before[c]    <= reset_set[c];
-        limit_before[c]   <= '0;
-        checked_before[c] <= 1'b0;
-      end
-    end else begin
-      for (int c = 0; c < COEFS; c++) begin
-        coef_before[c]    <= coef_set[8*c+:8];
-        limit_before[c]   <= limit[global_index(c)];
-        checked_before[c] <= adapted(global_index(c)) && !adapt_mask[global_index(c)] &&
-            !coef_reset_now && !(commit_now && written[c]);
-      end
-    end
-  end
-
-  function automatic bit inside_limits(int c, logic [7:0] value, logic [15:0] limits);
-    int v, lo, hi;
-    if (c == NTAPS) begin
-      v  = int'(value);
-      lo = int'(limits[7:0]);
-      hi = int'(limits[15:8]);
-    end else begin
-      v  = int'($signed(value));
-      lo = int'($signed(limits[7:0]));
-      hi = int'($signed(limits[15:8]));
-    end
-    // crossed limits: the lower one wins
-    return lo > hi ? v == lo : v >= lo && v <= hi;
-  endfunction
 
   always_comb
     for (int c = 0; c < COEFS; c++)
-      limit_violation[c] = checked_before[c] && coef_set[8*c+:8] != coef_before[c] &&
-          !inside_limits(c, coef_set[8*c+:8], limit_before[c]);
+      limit_violation[c] = local_adapted(c) && !inside_limits(coef_now[c], limit_lo[c], limit_hi[c]);
 
   assert property (@(posedge rx_clk) disable iff (!rst_n) limit_violation == '0)
-  else $error("beq: adapted coefficients 0x%h outside their limits (set 0x%h)", $sampled(limit_violation),
+  else $error("beq: coefficients at positions 0x%h outside the limits in force (set 0x%h)", $sampled(limit_violation),
               $sampled(coef_set));
+
+  // Reads return the active set and the limits in force, never the shadows.
+  int read_index;
+  int read_limit_index;
+
+  always_comb begin
+    read_index       = coef_index(offset);
+    read_limit_index = limit_index(offset);
+  end
+
+  assert property (@(posedge rx_clk) disable iff (!rst_n)
+      access && !pwrite && read_index >= 0 |-> prdata == coef_word(read_index, coef_now[read_index]))
+  else $error("beq: coefficient read 0x%03h = 0x%08h, the active value is %0d", offset, prdata,
+              $sampled(coef_now[read_index]));
+
+  assert property (@(posedge rx_clk) disable iff (!rst_n)
+      access && !pwrite && read_limit_index >= 0 |->
+      prdata == limit_word(read_limit_index, limit_lo[read_limit_index], limit_hi[read_limit_index]))
+  else $error("beq: LIMIT read 0x%03h = 0x%08h, the limits in force are %0d to %0d", offset, prdata,
+              $sampled(limit_lo[read_limit_index]), $sampled(limit_hi[read_limit_index]));
+
+  assert property (@(posedge rx_clk) disable iff (!rst_n)
+      access && !pwrite && offset == BEQ_REG_LIMIT_FLAGS |-> (prdata[BEQ_COEFS-1:0] & clamp_flags) == clamp_flags)
+  else $error("beq: LIMIT_FLAGS read 0x%08h without the bits 0x%04h of commit clamps", prdata, $sampled(clamp_flags));
+
+  assert property (@(posedge rx_clk) disable iff (!rst_n)
+      access && !pwrite && offset == BEQ_REG_IRQ_STATUS && clamp_irq |-> prdata[BEQ_IRQ_LIMIT])
+  else $error("beq: IRQ_STATUS read 0x%08h without LIMIT after a commit clamp", prdata);
 
   // INTERRUPT
   // irq after edge m + 1 is the OR of IRQ_STATUS and IRQ_ENABLE after edge m.

@@ -5,9 +5,15 @@ module beq_case_reader #(
   parameter int FFE_POST = 5
 );
 
+  `include "beq_defs.vh"
   `include "beq_regs.vh"
 
   localparam int TAPS = FFE_POST + 3;
+  localparam int TAP_MIN = -(1 << (BEQ_COEF_W - 1));
+  localparam int TAP_MAX = (1 << (BEQ_COEF_W - 1)) - 1;
+  localparam int LEVEL_MAX = (1 << BEQ_LEVEL_W) - 1;
+  localparam int H1_MIN = -(1 << (BEQ_H1_W - 1));
+  localparam int H1_MAX = (1 << (BEQ_H1_W - 1)) - 1;
   localparam int SET_FIELDS = TAPS + 2;  // taps, L, h1
 
   string name = "";
@@ -151,15 +157,17 @@ module beq_case_reader #(
 
   // Checks the NTAPS+2 values of a set or eset line against the formats.
   function automatic string set_range(string tokens[$], int first);
+    int level;
+    int h1;
     for (int i = first; i < tokens.size(); i++) if (!is_decimal(tokens[i])) return $sformatf("field '%s' is not decimal", tokens[i]);
     for (int t = 0; t < TAPS; t++) begin
       int value = decimal(tokens[first + t]);
-      if (value < -128 || value > 127) return $sformatf("tap %0d value %0d outside -128 to 127", t, value);
+      if (value < TAP_MIN || value > TAP_MAX) return $sformatf("tap %0d value %0d outside %0d to %0d", t, value, TAP_MIN, TAP_MAX);
     end
-    if (decimal(tokens[first + TAPS]) < 0 || decimal(tokens[first + TAPS]) > 255)
-      return $sformatf("L %0d outside 0 to 255", decimal(tokens[first + TAPS]));
-    if (decimal(tokens[first + TAPS + 1]) < -128 || decimal(tokens[first + TAPS + 1]) > 127)
-      return $sformatf("h1 %0d outside -128 to 127", decimal(tokens[first + TAPS + 1]));
+    level = decimal(tokens[first + TAPS]);
+    h1 = decimal(tokens[first + TAPS + 1]);
+    if (level < 0 || level > LEVEL_MAX) return $sformatf("L %0d outside 0 to %0d", level, LEVEL_MAX);
+    if (h1 < H1_MIN || h1 > H1_MAX) return $sformatf("h1 %0d outside %0d to %0d", h1, H1_MIN, H1_MAX);
     return "";
   endfunction
 

@@ -434,29 +434,34 @@ module beq_tb #(
   int     set_changes_seen = 0;
   logic [31:0] read_value[longint];  // PRDATA of the case's reads, by case edge
 
-  function automatic string set_text(logic [8*BEQ_MAX_TAPS-1:0] taps, logic [7:0] level, logic [7:0] h1);
+  localparam int TAP_W = BEQ_COEF_W;
+  localparam int LEVEL_W = BEQ_LEVEL_W;
+  localparam int H1_W = BEQ_H1_W;
+
+  function automatic string set_text(logic [TAP_W*BEQ_MAX_TAPS-1:0] taps, logic [LEVEL_W-1:0] level,
+                                     logic [H1_W-1:0] h1);
     string text = "";
-    for (int t = 0; t < TAPS; t++) text = {text, $sformatf("%0d ", $signed(taps[8*t +: 8]))};
+    for (int t = 0; t < TAPS; t++) text = {text, $sformatf("%0d ", $signed(taps[TAP_W*t +: TAP_W]))};
     return {text, $sformatf("L %0d h1 %0d", level, $signed(h1))};
   endfunction
 
   function automatic void check_active_set(longint m);
     longint w = m + 1 - stream_start;
-    logic [8*BEQ_MAX_TAPS-1:0] seen_taps = '0;
-    logic [8*BEQ_MAX_TAPS-1:0] expected_taps = '0;
-    logic [7:0] expected_level;
-    logic [7:0] expected_h1;
+    logic [TAP_W*BEQ_MAX_TAPS-1:0] seen_taps = '0;
+    logic [TAP_W*BEQ_MAX_TAPS-1:0] expected_taps = '0;
+    logic [LEVEL_W-1:0] expected_level;
+    logic [H1_W-1:0] expected_h1;
     if (w < 0 || w > u_case.last_edge()) return;
     while (eset_cursor + 1 < u_case.eset_word.size() && u_case.eset_word[eset_cursor + 1] <= w) begin
       eset_cursor++;
       set_changes_seen++;
     end
     for (int t = 0; t < TAPS; t++) begin
-      seen_taps[8*t +: 8] = u_dut.beq_coef_taps[8*t +: 8];
-      expected_taps[8*t +: 8] = 8'(u_case.eset_tap(eset_cursor, t));
+      seen_taps[TAP_W*t +: TAP_W] = u_dut.beq_coef_taps[TAP_W*t +: TAP_W];
+      expected_taps[TAP_W*t +: TAP_W] = TAP_W'(u_case.eset_tap(eset_cursor, t));
     end
-    expected_level = 8'(u_case.eset_level(eset_cursor));
-    expected_h1 = 8'(u_case.eset_h1(eset_cursor));
+    expected_level = LEVEL_W'(u_case.eset_level(eset_cursor));
+    expected_h1 = H1_W'(u_case.eset_h1(eset_cursor));
     checks++;
     set_checks++;
     if (seen_taps !== expected_taps || u_dut.beq_coef_level !== expected_level || u_dut.beq_coef_h1 !== expected_h1)
@@ -575,15 +580,25 @@ module beq_tb #(
     return BEQ_REG_TAP0 + 12'(4 * tap);
   endfunction
 
-  function automatic logic [31:0] sign8(int value);
+  // Register words of the coefficient formats: taps of 10 bits and h1 of 8,
+  // sign-extended, and L of 10 bits, unsigned.
+  function automatic logic [31:0] tap_word(int value);
+    return 32'(signed'(10'(value)));
+  endfunction
+
+  function automatic logic [31:0] h1_word(int value);
     return 32'(signed'(8'(value)));
+  endfunction
+
+  function automatic logic [31:0] level_word(int value);
+    return 32'(10'(value));
   endfunction
 
   // Reads the active set and compares it with one set of the case.
   task automatic expect_active_set(input int set);
-    for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(u_case.set_tap(set, t)));
-    u_apb.expect_read(BEQ_REG_LEVEL, 32'(u_case.set_level(set) & 8'hFF));
-    u_apb.expect_read(BEQ_REG_H1, sign8(u_case.set_h1(set)));
+    for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), tap_word(u_case.set_tap(set, t)));
+    u_apb.expect_read(BEQ_REG_LEVEL, level_word(u_case.set_level(set)));
+    u_apb.expect_read(BEQ_REG_H1, h1_word(u_case.set_h1(set)));
   endtask
 
   // Waits until no switch is in progress and checks STATUS.
@@ -667,11 +682,11 @@ module beq_tb #(
   task automatic write_shadow(input int set);
     for (int t = 0; t < TAPS; t++)
       if (set == 0 || u_case.set_tap(set, t) != u_case.set_tap(set - 1, t))
-        reg_write(tap_address(t), sign8(u_case.set_tap(set, t)));
+        reg_write(tap_address(t), tap_word(u_case.set_tap(set, t)));
     if (set == 0 || u_case.set_level(set) != u_case.set_level(set - 1))
-      reg_write(BEQ_REG_LEVEL, 32'(u_case.set_level(set) & 8'hFF));
+      reg_write(BEQ_REG_LEVEL, level_word(u_case.set_level(set)));
     if (set == 0 || u_case.set_h1(set) != u_case.set_h1(set - 1))
-      reg_write(BEQ_REG_H1, sign8(u_case.set_h1(set)));
+      reg_write(BEQ_REG_H1, h1_word(u_case.set_h1(set)));
   endtask
 
   // Brings the block out of reset into the wanted mode with the first set
@@ -847,7 +862,9 @@ module beq_tb #(
       check(1'b0, $sformatf("target adaptation %s: MSE not read at case edge %0d", case_name, u_case.target_edge));
       return;
     end
-    per_sample = real'(read_value[u_case.target_edge]) / (real'(longint'(1) << u_case.target_log2) * real'(LANES / 16));
+    // MSE sums squares of quarter y LSBs, hence the 16
+    per_sample = real'(read_value[u_case.target_edge])
+                 / (16.0 * real'(longint'(1) << u_case.target_log2) * real'(LANES / 16));
     ratio_db = (per_sample > 0.0) ? 10.0 * $log10(per_sample / u_case.mmse) : -999.0;
     $display("target adaptation %s: MSE %0d over 2^%0d words, %.4f per sample, MMSE %.4f, %.3f dB", case_name,
              read_value[u_case.target_edge], u_case.target_log2, per_sample, u_case.mmse, ratio_db);
@@ -871,9 +888,10 @@ module beq_tb #(
   endtask
 
   task automatic check_coef_nets();
-    check($bits(u_dut.beq_coef_taps) >= 8 * TAPS && $bits(u_dut.beq_coef_level) == 8 && $bits(u_dut.beq_coef_h1) == 8,
-          $sformatf("coefficient nets of %0d, %0d and %0d bits, expected at least %0d, 8 and 8",
-                    $bits(u_dut.beq_coef_taps), $bits(u_dut.beq_coef_level), $bits(u_dut.beq_coef_h1), 8 * TAPS));
+    check($bits(u_dut.beq_coef_taps) == TAP_W * TAPS && $bits(u_dut.beq_coef_level) == LEVEL_W
+          && $bits(u_dut.beq_coef_h1) == H1_W,
+          $sformatf("coefficient nets of %0d, %0d and %0d bits, expected %0d, %0d and %0d", $bits(u_dut.beq_coef_taps),
+                    $bits(u_dut.beq_coef_level), $bits(u_dut.beq_coef_h1), TAP_W * TAPS, LEVEL_W, H1_W));
   endtask
 
   // TESTS

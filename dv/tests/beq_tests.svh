@@ -47,10 +47,25 @@ endtask
 
 // Expected limit word of coefficient index c at reset, from the register table.
 function automatic logic [31:0] limit_reset(int c);
-  if (c == BEQ_COEF_L) return 32'h0000_FF00;
-  if (c == BEQ_COEF_H1) return 32'h0000_7F80;
+  if (c == BEQ_COEF_L) return 32'h03FF_0000;
+  if (c == BEQ_COEF_H1) return 32'h007F_0080;
   if (c == BEQ_FFE_PRE || c >= TAPS) return 32'h0;
-  return 32'h0000_7F80;
+  return 32'h01FF_0200;
+endfunction
+
+// Bits of a LIMIT word that hold the two limits of coefficient index c.
+function automatic logic [31:0] limit_fields(int c);
+  if (c == BEQ_COEF_H1) return 32'h00FF_00FF;
+  if (c == BEQ_FFE_PRE || (c >= TAPS && c < BEQ_MAX_TAPS)) return 32'h0;
+  return 32'h03FF_03FF;
+endfunction
+
+// Reset coefficient set: main tap 1.0, L 32 y LSBs, h1 0.
+localparam int MAIN_RESET = 256;
+localparam int LEVEL_RESET = 128;
+
+function automatic int tap_reset(int t);
+  return (t == BEQ_FFE_PRE) ? MAIN_RESET : 0;
 endfunction
 
 // Bits of ADAPT_MASK and LIMIT_FLAGS that the build has: every adapted
@@ -77,8 +92,8 @@ task automatic expect_reset_registers();
   u_apb.expect_read(BEQ_REG_SETTLE_CTRL, 32'd64);
   u_apb.expect_read(BEQ_REG_MON_CTRL, 32'h0000_AA00);
   for (int t = 0; t <= BEQ_MAX_TAPS - 1; t++)
-    u_apb.expect_read(tap_address(t), (t == BEQ_FFE_PRE && t < TAPS) ? 32'd64 : 32'd0);
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+    u_apb.expect_read(tap_address(t), (t == BEQ_FFE_PRE && t < TAPS) ? 32'(MAIN_RESET) : 32'd0);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(LEVEL_RESET));
   u_apb.expect_read(BEQ_REG_H1, 32'd0);
   u_apb.expect_read(BEQ_REG_IRQ_STATUS, 32'h0);
   u_apb.expect_read(BEQ_REG_IRQ_ENABLE, 32'h0);
@@ -105,8 +120,8 @@ function automatic int case_reads(logic [11:0] address);
 endfunction
 
 function automatic bit case_starts_from_reset_set();
-  for (int t = 0; t < TAPS; t++) if (u_case.set_tap(0, t) != ((t == BEQ_FFE_PRE) ? 64 : 0)) return 0;
-  return u_case.set_level(0) == 32 && u_case.set_h1(0) == 0;
+  for (int t = 0; t < TAPS; t++) if (u_case.set_tap(0, t) != tap_reset(t)) return 0;
+  return u_case.set_level(0) == LEVEL_RESET && u_case.set_h1(0) == 0;
 endfunction
 
 // CASE TESTS
@@ -295,9 +310,9 @@ endtask
 // The coefficient nets hold the reset set.
 task automatic expect_active_set_reset();
   for (int t = 0; t < TAPS; t++)
-    check(u_dut.beq_coef_taps[8*t +: 8] === ((t == BEQ_FFE_PRE) ? 8'd64 : 8'd0),
-          $sformatf("active tap %0d is %0d after reset", t, $signed(u_dut.beq_coef_taps[8*t +: 8])));
-  check(u_dut.beq_coef_level === 8'd32 && u_dut.beq_coef_h1 === 8'd0,
+    check(u_dut.beq_coef_taps[TAP_W*t +: TAP_W] === TAP_W'(tap_reset(t)),
+          $sformatf("active tap %0d is %0d after reset", t, $signed(u_dut.beq_coef_taps[TAP_W*t +: TAP_W])));
+  check(u_dut.beq_coef_level === LEVEL_W'(LEVEL_RESET) && u_dut.beq_coef_h1 === H1_W'(0),
         $sformatf("active L %0d, h1 %0d after reset", u_dut.beq_coef_level, $signed(u_dut.beq_coef_h1)));
 endtask
 
@@ -514,23 +529,25 @@ task automatic test_reg_errors();
   u_apb.expect_read(BEQ_REG_CTRL, 32'h0);
   reg_write(BEQ_REG_CTRL, 32'hFFFF_FFFF);
   u_apb.expect_read(BEQ_REG_CTRL, 32'h1);
-  reg_write(BEQ_REG_LEVEL, 32'hFFFF_FF9C);
+  reg_write(BEQ_REG_LEVEL, 32'hFFFF_FD9C);
   reg_write(BEQ_REG_H1, 32'h0000_0180);
-  reg_write(tap_address(0), 32'h0000_01C0);
+  reg_write(tap_address(0), 32'h0000_0BC0);
+  reg_write(tap_address(1), 32'hFFFF_F9C0);
   reg_write(BEQ_REG_COMMIT, 32'hFFFF_FFFD);
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'h0000_009C);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'h0000_019C);
   u_apb.expect_read(BEQ_REG_H1, 32'hFFFF_FF80);
   u_apb.expect_read(tap_address(0), 32'hFFFF_FFC0);
+  u_apb.expect_read(tap_address(1), 32'h0000_01C0);
   u_apb.expect_read(BEQ_REG_COMMIT, 32'h0);
 
   // coefficient reset, with the commit bit and written shadows beside it
-  reg_write(BEQ_REG_LEVEL, 32'd77);
+  reg_write(BEQ_REG_LEVEL, 32'd777);
   reg_write(BEQ_REG_COMMIT, 32'hFFFF_FFFF);
-  for (int t = 0; t < BEQ_MAX_TAPS; t++) u_apb.expect_read(tap_address(t), (t == BEQ_FFE_PRE && t < TAPS) ? 32'd64 : 32'd0);
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+  for (int t = 0; t < BEQ_MAX_TAPS; t++) u_apb.expect_read(tap_address(t), (t < TAPS) ? tap_word(tap_reset(t)) : 32'd0);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(LEVEL_RESET));
   u_apb.expect_read(BEQ_REG_H1, 32'd0);
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(LEVEL_RESET));
 
   // adaptation, monitor and interrupt registers, every bit written
   reg_write(BEQ_REG_ADAPT_CTRL, 32'hFFFF_FFFF);
@@ -552,10 +569,16 @@ task automatic test_reg_errors();
   u_apb.expect_read(BEQ_REG_IRQ_ENABLE, 32'h0000_0007);
   reg_write(BEQ_REG_MSE_THR, 32'h1234_5678);
   u_apb.expect_read(BEQ_REG_MSE_THR, 32'h1234_5678);
+  // LIMIT words are shadows: written values read back only after a commit,
+  // and a commit of the reset limits over them clamps nothing
   for (int c = 0; c < BEQ_COEFS; c++) begin
     reg_write(BEQ_REG_LIMIT0 + 12'(4 * c), 32'hFFFF_FFFF);
-    u_apb.expect_read(BEQ_REG_LIMIT0 + 12'(4 * c), (limit_reset(c) != 0) ? 32'h0000_FFFF : 32'h0);
+    u_apb.expect_read(BEQ_REG_LIMIT0 + 12'(4 * c), limit_reset(c));
   end
+  for (int c = 0; c < BEQ_COEFS; c++) reg_write(BEQ_REG_LIMIT0 + 12'(4 * c), limit_reset(c) | ~limit_fields(c));
+  reg_write(BEQ_REG_COMMIT, 32'h1);
+  for (int c = 0; c < BEQ_COEFS; c++) u_apb.expect_read(BEQ_REG_LIMIT0 + 12'(4 * c), limit_reset(c));
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
   check(irq === 1'b0, $sformatf("irq %b with every enable set and no status bit", irq));
 
   // DROP_COUNT write
@@ -580,7 +603,7 @@ task automatic test_commit();
   int main = BEQ_FFE_PRE;
   int other = TAPS - 1;
   int expected[BEQ_MAX_TAPS];
-  for (int t = 0; t < BEQ_MAX_TAPS; t++) expected[t] = (t == main) ? 64 : 0;
+  for (int t = 0; t < BEQ_MAX_TAPS; t++) expected[t] = tap_reset(t);
 
   reg_write(tap_address(3), 32'h0000_0005);
   u_apb.expect_read(tap_address(3), 32'h0);
@@ -591,43 +614,44 @@ task automatic test_commit();
   u_apb.expect_read(tap_address(3), 32'h5);
 
   // a tap written twice, the level, and nothing else
-  reg_write(tap_address(other), sign8(-7));
-  reg_write(tap_address(other), sign8(9));
-  reg_write(BEQ_REG_LEVEL, 32'd40);
-  u_apb.expect_read(tap_address(other), 32'(expected[other]));
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+  reg_write(tap_address(other), tap_word(-300));
+  reg_write(tap_address(other), tap_word(301));
+  reg_write(BEQ_REG_LEVEL, 32'd640);
+  u_apb.expect_read(tap_address(other), tap_word(expected[other]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(LEVEL_RESET));
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  expected[other] = 9;
-  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(expected[t]));
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd40);
+  expected[other] = 301;
+  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), tap_word(expected[t]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd640);
   u_apb.expect_read(BEQ_REG_H1, 32'd0);
 
   // a commit with nothing written
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(expected[t]));
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd40);
+  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), tap_word(expected[t]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd640);
 
   // h1 and the main tap, negative values
-  reg_write(BEQ_REG_H1, sign8(-3));
-  reg_write(tap_address(main), sign8(-128));
+  reg_write(BEQ_REG_H1, h1_word(-3));
+  reg_write(tap_address(main), tap_word(-512));
   u_apb.expect_read(BEQ_REG_H1, 32'd0);
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  expected[main] = -128;
+  expected[main] = -512;
   u_apb.expect_read(BEQ_REG_H1, 32'hFFFF_FFFD);
-  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(expected[t]));
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd40);
+  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), tap_word(expected[t]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd640);
 
-  // every coefficient at once
+  // every coefficient at once, at the ends of the formats
   for (int t = 0; t < TAPS; t++) begin
-    expected[t] = 127 - 9 * t;
-    reg_write(tap_address(t), sign8(expected[t]));
+    expected[t] = 511 - 102 * t;
+    reg_write(tap_address(t), tap_word(expected[t]));
   end
-  reg_write(BEQ_REG_LEVEL, 32'd255);
-  reg_write(BEQ_REG_H1, sign8(127));
+  reg_write(BEQ_REG_LEVEL, 32'd1023);
+  reg_write(BEQ_REG_H1, h1_word(127));
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(expected[t]));
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd255);
+  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), tap_word(expected[t]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd1023);
   u_apb.expect_read(BEQ_REG_H1, 32'd127);
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
 
   // reset brings back the reset set
   reset_block(3);
@@ -735,9 +759,7 @@ endtask
 task automatic test_reset_first_word();
   bit mlsd_mode = MODE_RESET;
   load_case(case_of("hand_reset_set"));
-  for (int t = 0; t < TAPS; t++)
-    if (u_case.set_tap(0, t) != ((t == BEQ_FFE_PRE) ? 64 : 0)) fail_now("case does not start with the reset set");
-  if (u_case.set_level(0) != 32 || u_case.set_h1(0) != 0) fail_now("case does not start with the reset set");
+  if (!case_starts_from_reset_set()) fail_now("case does not start with the reset set");
   dac_code = 7'(u_case.code);
   reset_assert();
   cycles(4);

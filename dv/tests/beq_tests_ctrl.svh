@@ -153,8 +153,11 @@ function automatic logic [11:0] ctrl_limit_address(int c);
 endfunction
 
 function automatic logic [31:0] ctrl_limit_reset(int c);
-  if (!ctrl_adapted(c)) return 32'h0;
-  return c == BEQ_COEF_L ? 32'h0000_FF00 : 32'h0000_7F80;
+  return ctrl_adapted(c) ? limit_reset(c) : 32'h0;
+endfunction
+
+function automatic logic [31:0] ctrl_limits(int c, int lower, int upper);
+  return ((32'(upper) << BEQ_LIMIT_UPPER_LSB) | 32'(lower)) & limit_fields(c);
 endfunction
 
 task automatic ctrl_expect_adapt_reset();
@@ -177,21 +180,22 @@ endtask
 
 // Active set read back: the taps of the build, then L and h1.
 task automatic ctrl_expect_set(input int taps[BEQ_MAX_TAPS], input int level, input int h1);
-  for (int t = 0; t < BEQ_MAX_TAPS; t++) u_apb.expect_read(tap_address(t), t < TAPS ? sign8(taps[t]) : 32'h0);
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'(level & 8'hFF));
-  u_apb.expect_read(BEQ_REG_H1, sign8(h1));
+  for (int t = 0; t < BEQ_MAX_TAPS; t++) u_apb.expect_read(tap_address(t), t < TAPS ? tap_word(taps[t]) : 32'h0);
+  u_apb.expect_read(BEQ_REG_LEVEL, level_word(level));
+  u_apb.expect_read(BEQ_REG_H1, h1_word(h1));
 endtask
 
-task automatic ctrl_expect_reset_set();
+// The reset set, h1 aside.
+task automatic ctrl_expect_reset_set(input int h1 = 0);
   int taps[BEQ_MAX_TAPS];
-  foreach (taps[t]) taps[t] = (t == BEQ_FFE_PRE) ? 64 : 0;
-  ctrl_expect_set(taps, 32, 0);
+  foreach (taps[t]) taps[t] = tap_reset(t);
+  ctrl_expect_set(taps, LEVEL_RESET, h1);
 endtask
 
 task automatic ctrl_write_set(input int taps[BEQ_MAX_TAPS], input int level, input int h1);
-  for (int t = 0; t < TAPS; t++) reg_write(tap_address(t), sign8(taps[t]));
-  reg_write(BEQ_REG_LEVEL, 32'(level & 8'hFF));
-  reg_write(BEQ_REG_H1, sign8(h1));
+  for (int t = 0; t < TAPS; t++) reg_write(tap_address(t), tap_word(taps[t]));
+  reg_write(BEQ_REG_LEVEL, level_word(level));
+  reg_write(BEQ_REG_H1, h1_word(h1));
 endtask
 
 // REGISTER TESTS
@@ -259,50 +263,63 @@ task automatic ctrl_test_reg_adapt_reset();
   u_apb.expect_read(BEQ_REG_MSE_THR, 32'h1234_5678);
   reg_write(BEQ_REG_MSE_THR, 32'hFFFF_FFFF);
 
-  // limit words, one pattern each so that aliases show
-  for (int c = 0; c < BEQ_COEFS; c++) reg_write(ctrl_limit_address(c), 32'hFFFF_FFFF);
+  // limit words, one pattern each so that aliases show, with every bit
+  // outside the fields set. They read back only after the commit, which
+  // clamps every adapted coefficient into its new limits.
+  for (int c = 0; c < BEQ_COEFS; c++) reg_write(ctrl_limit_address(c), ctrl_limits(c, c + 1, c + 16) | ~limit_fields(c));
+  for (int c = 0; c < BEQ_COEFS; c++) u_apb.expect_read(ctrl_limit_address(c), ctrl_limit_reset(c));
+  reg_write(BEQ_REG_COMMIT, 32'h1);
   for (int c = 0; c < BEQ_COEFS; c++)
-    u_apb.expect_read(ctrl_limit_address(c), ctrl_adapted(c) ? 32'h0000_FFFF : 32'h0);
-  for (int c = 0; c < BEQ_COEFS; c++) reg_write(ctrl_limit_address(c), {16'hFFFF, 8'(c + 16), 8'(c + 1)});
-  for (int c = 0; c < BEQ_COEFS; c++)
-    u_apb.expect_read(ctrl_limit_address(c), ctrl_adapted(c) ? {16'h0, 8'(c + 16), 8'(c + 1)} : 32'h0);
+    u_apb.expect_read(ctrl_limit_address(c), ctrl_adapted(c) ? ctrl_limits(c, c + 1, c + 16) : 32'h0);
+  foreach (taps[t]) taps[t] = ctrl_adapted(t) ? t + 1 : tap_reset(t);
+  ctrl_expect_set(taps, BEQ_COEF_L + 16, BEQ_COEF_H1 + 1);
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, adapted_bits);
+  u_apb.expect_read(BEQ_REG_IRQ_STATUS, 32'(1) << BEQ_IRQ_LIMIT);
   for (int c = 0; c < BEQ_COEFS; c++) reg_write(ctrl_limit_address(c), ctrl_limit_reset(c));
+  reg_write(BEQ_REG_COMMIT, 32'h1);
+  ctrl_expect_set(taps, BEQ_COEF_L + 16, BEQ_COEF_H1 + 1);
+  reg_write(BEQ_REG_LIMIT_FLAGS, 32'hFFFF_FFFF);
+  reg_write(BEQ_REG_IRQ_STATUS, 32'hFFFF_FFFF);
   ctrl_expect_adapt_reset();
 
-  // commit, then a coefficient reset over pending writes
+  // commit, then a coefficient reset over pending writes. The h1 limits
+  // written beside them load at the reset and clamp its h1.
   foreach (taps[t]) begin
-    taps[t] = 11 * t - 40;
-    other[t] = 100 - 7 * t;
+    taps[t] = 45 * t - 230;
+    other[t] = 400 - 70 * t;
   end
-  ctrl_write_set(taps, 77, -21);
+  ctrl_write_set(taps, 777, -21);
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  ctrl_expect_set(taps, 77, -21);
+  ctrl_expect_set(taps, 777, -21);
   u_apb.expect_read(BEQ_REG_COMMIT, 32'h0);
-  reg_write(ctrl_limit_address(BEQ_COEF_H1), 32'h0000_2010);
-  ctrl_write_set(other, 200, 90);
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
+  reg_write(ctrl_limit_address(BEQ_COEF_H1), ctrl_limits(BEQ_COEF_H1, 16, 32));
+  ctrl_write_set(other, 900, 90);
   reg_write(BEQ_REG_COMMIT, 32'h2);
-  ctrl_expect_reset_set();
-  u_apb.expect_read(ctrl_limit_address(BEQ_COEF_H1), 32'h0000_2010);
+  ctrl_expect_reset_set(16);
+  u_apb.expect_read(ctrl_limit_address(BEQ_COEF_H1), ctrl_limits(BEQ_COEF_H1, 16, 32));
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'(1) << BEQ_COEF_H1);
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  ctrl_expect_reset_set();
+  ctrl_expect_reset_set(16);
 
-  // both bits: the coefficient reset wins
-  ctrl_write_set(taps, 77, -21);
+  // both bits: the coefficient reset wins, and the reset limits written
+  // before it load with it
+  reg_write(ctrl_limit_address(BEQ_COEF_H1), ctrl_limit_reset(BEQ_COEF_H1));
+  ctrl_write_set(taps, 777, -21);
   reg_write(BEQ_REG_COMMIT, 32'h3);
   ctrl_expect_reset_set();
+  u_apb.expect_read(ctrl_limit_address(BEQ_COEF_H1), ctrl_limit_reset(BEQ_COEF_H1));
   reg_write(BEQ_REG_COMMIT, 32'h1);
   ctrl_expect_reset_set();
+  reg_write(BEQ_REG_LIMIT_FLAGS, 32'hFFFF_FFFF);
+  reg_write(BEQ_REG_IRQ_STATUS, 32'hFFFF_FFFF);
 
   // only a coefficient written after the reset loads
-  reg_write(BEQ_REG_H1, sign8(-5));
+  reg_write(BEQ_REG_H1, h1_word(-5));
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  begin
-    int reset_taps[BEQ_MAX_TAPS];
-    foreach (reset_taps[t]) reset_taps[t] = (t == BEQ_FFE_PRE) ? 64 : 0;
-    ctrl_expect_set(reset_taps, 32, -5);
-  end
+  ctrl_expect_reset_set(-5);
   u_apb.expect_read(BEQ_REG_COMMIT, 32'h0);
-  reg_write(ctrl_limit_address(BEQ_COEF_H1), ctrl_limit_reset(BEQ_COEF_H1));
+  ctrl_expect_adapt_reset();
 endtask
 
 task automatic ctrl_test_build_report();
@@ -335,25 +352,56 @@ task automatic ctrl_test_build_report();
 endtask
 
 // INTERRUPTS
-// Limits of L at 40 to 50 with L at 32: the first update of L clamps,
-// whatever its direction, and no other coefficient can reach its default
-// limits in one update.
+// L pinned at 160 by limits of 160 to 160 and the fast step shift at 0, so
+// that an update of L moves it by a whole LSB or more and clamps, whatever
+// its direction. No other coefficient can reach its reset limits in one
+// update.
 
-localparam logic [31:0] CTRL_L_LIMITS = 32'h0000_3228;
+localparam int CTRL_L_PIN = 160;
+localparam logic [31:0] CTRL_GEAR_STEP0 = 32'h0800_0080;
 
 task automatic ctrl_expect_irq(input bit expected, input string where);
   check(irq === expected, $sformatf("irq %b after edge %0d (%s), expected %b", irq, edge_count, where, expected));
 endtask
 
 task automatic ctrl_test_irq_basic();
-  longint n;
-  longint c;
+  longint      n;
+  longint      b;
+  longint      c;
+  logic [31:0] flags_read;
+  bit          read_error;
 
   ctrl_expect_irq(1'b0, "after reset");
-  reg_write(ctrl_limit_address(BEQ_COEF_L), CTRL_L_LIMITS);
-  reg_write(BEQ_REG_ADAPT_CTRL, 32'h1);
+  reg_write(BEQ_REG_ADAPT_GEAR, CTRL_GEAR_STEP0);
 
-  // a clamp with the interrupt disabled
+  // a commit that clamps, with the interrupt disabled
+  reg_write(ctrl_limit_address(BEQ_COEF_L), ctrl_limits(BEQ_COEF_L, CTRL_L_PIN, CTRL_L_PIN));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(LEVEL_RESET));
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
+  reg_write(BEQ_REG_COMMIT, 32'h1);
+  b = u_apb.done_edge;
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(CTRL_L_PIN));
+  u_apb.expect_read(ctrl_limit_address(BEQ_COEF_L), ctrl_limits(BEQ_COEF_L, CTRL_L_PIN, CTRL_L_PIN));
+  u_apb.expect_read(BEQ_REG_IRQ_STATUS, 32'h2);
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'(1) << BEQ_COEF_L);
+  ctrl_expect_irq(1'b0, "IRQ_ENABLE 0");
+  reg_write(BEQ_REG_IRQ_STATUS, 32'h2);
+  reg_write(BEQ_REG_LIMIT_FLAGS, 32'hFFFF_FFFF);
+
+  // the flags of a commit clamp rise one edge after it
+  reg_write(BEQ_REG_LEVEL, 32'd40);
+  reg_write_at(edge_count + 4, BEQ_REG_COMMIT, 32'h1);
+  b = u_apb.done_edge;
+  check(edge_count == b, "bench: COMMIT write returned late");
+  u_apb.transfer(1'b0, BEQ_REG_LIMIT_FLAGS, 32'h0, flags_read, read_error);
+  check(u_apb.done_edge == b + 2 && flags_read == 32'(1) << BEQ_COEF_L && !read_error,
+        $sformatf("LIMIT_FLAGS 0x%08h at edge %0d after a commit clamp at edge %0d", flags_read, u_apb.done_edge, b));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(CTRL_L_PIN));
+  reg_write(BEQ_REG_IRQ_STATUS, 32'h2);
+  reg_write(BEQ_REG_LIMIT_FLAGS, 32'hFFFF_FFFF);
+
+  // an update that clamps, with the interrupt disabled
+  reg_write(BEQ_REG_ADAPT_CTRL, 32'h1);
   ctrl_single_word(n);
   for (longint m = n; m <= n + 14; m++) begin
     wait_edge(m);
@@ -361,7 +409,7 @@ task automatic ctrl_test_irq_basic();
   end
   u_apb.expect_read(BEQ_REG_IRQ_STATUS, 32'h2);
   u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'(1) << BEQ_COEF_L);
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd40);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(CTRL_L_PIN));
 
   // enabling raises irq one edge after the write
   reg_write(BEQ_REG_IRQ_ENABLE, 32'h2);
@@ -385,11 +433,7 @@ task automatic ctrl_test_irq_basic();
   reg_write(BEQ_REG_LIMIT_FLAGS, 32'(1) << BEQ_COEF_L);
   u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
 
-  // the LIMIT event at n + 12 and irq at n + 13, from a committed L below
-  // the limits again
-  reg_write(BEQ_REG_LEVEL, 32'd32);
-  reg_write(BEQ_REG_COMMIT, 32'h1);
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+  // the LIMIT event of an update at n + 12 and irq at n + 13
   ctrl_single_word(n);
   for (longint m = n; m <= n + 12; m++) begin
     wait_edge(m);
@@ -404,9 +448,22 @@ task automatic ctrl_test_irq_basic();
   cycles(1);
   ctrl_expect_irq(1'b0, "after clearing");
 
+  // the LIMIT event of a commit at b + 1 and irq at b + 2
+  reg_write(BEQ_REG_LEVEL, 32'd900);
+  reg_write_at(edge_count + 4, BEQ_REG_COMMIT, 32'h1);
+  b = u_apb.done_edge;
+  ctrl_expect_irq(1'b0, $sformatf("commit at edge %0d", b));
+  cycles(1);
+  ctrl_expect_irq(1'b0, $sformatf("edge after the commit at edge %0d", b));
+  cycles(1);
+  ctrl_expect_irq(1'b1, $sformatf("commit at edge %0d clamped", b));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(CTRL_L_PIN));
+  reg_write(BEQ_REG_IRQ_STATUS, 32'h2);
+  reg_write(BEQ_REG_LIMIT_FLAGS, 32'hFFFF_FFFF);
+  cycles(1);
+  ctrl_expect_irq(1'b0, "after clearing");
+
   // a clearing write at the edge of the event loses
-  reg_write(BEQ_REG_LEVEL, 32'd32);
-  reg_write(BEQ_REG_COMMIT, 32'h1);
   ctrl_single_word(n);
   reg_write_at(n + 12, BEQ_REG_IRQ_STATUS, 32'h2);
   cycles(1);
@@ -434,8 +491,8 @@ task automatic ctrl_test_irq_basic();
   u_apb.expect_read(BEQ_REG_IRQ_STATUS, 32'h0);
   u_apb.expect_read(BEQ_REG_IRQ_ENABLE, 32'h0);
   u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
-  u_apb.expect_read(ctrl_limit_address(BEQ_COEF_L), 32'h0000_FF00);
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+  u_apb.expect_read(ctrl_limit_address(BEQ_COEF_L), ctrl_limit_reset(BEQ_COEF_L));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(LEVEL_RESET));
 endtask
 
 // POWER TESTS
@@ -450,15 +507,16 @@ task automatic ctrl_test_power_freeze();
   logic [31:0] data;
 
   ctrl_record_start();
-  reg_write(ctrl_limit_address(BEQ_COEF_H1), 32'h0000_03FD);
-  reg_write(ctrl_limit_address(BEQ_FFE_PRE + 1), 32'h0000_02FE);
+  reg_write(ctrl_limit_address(BEQ_COEF_H1), ctrl_limits(BEQ_COEF_H1, -3, 3));
+  reg_write(ctrl_limit_address(BEQ_FFE_PRE + 1), ctrl_limits(BEQ_FFE_PRE + 1, -2, 2));
+  reg_write(BEQ_REG_COMMIT, 32'h1);
   ctrl_traffic_start();
   reg_write(BEQ_REG_ADAPT_CTRL, 32'h1);
   enabled = u_apb.done_edge;
   cycles(150);
 
-  // tighter limits, and h1 committed above them, so that its next update clamps
-  reg_write(ctrl_limit_address(BEQ_COEF_H1), 32'h0000_0100);
+  // tighter limits, and h1 committed above them, so that the commit clamps it
+  reg_write(ctrl_limit_address(BEQ_COEF_H1), ctrl_limits(BEQ_COEF_H1, 0, 1));
   reg_write(BEQ_REG_H1, 32'd5);
   reg_write(BEQ_REG_COMMIT, 32'h1);
   cycles(150);
@@ -474,10 +532,10 @@ task automatic ctrl_test_power_freeze();
   u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'(1) << BEQ_COEF_H1, 32'(1) << BEQ_COEF_H1);
   reg_read(tap_address(BEQ_FFE_PRE + 1), data);
   check($signed(data) >= -2 && $signed(data) <= 2, $sformatf("c(1) 0x%08h after adapting within limits -2 to 2", data));
-  reg_write(tap_address(1), sign8(5));
+  reg_write(tap_address(1), tap_word(5));
   reg_write(BEQ_REG_COMMIT, 32'h1);
   commit_edge = u_apb.done_edge;
-  u_apb.expect_read(tap_address(1), sign8(5));
+  u_apb.expect_read(tap_address(1), tap_word(5));
   cycles(600);
   frozen_until = edge_count;
   adapt_freeze = 1'b0;
@@ -591,7 +649,7 @@ endtask
 // again. Outside a window word's monitor edge n + 10 to its last result edge
 // n + 44 the monitors must not load.
 // Sum of squared errors of the sampled lanes of some words, with the reset
-// coefficients: y = 2x, P = 0 and L = 32.
+// coefficients: y = 2x, P = 0 and L = 128, in quarter y LSBs.
 function automatic longint ctrl_reset_set_errors(longint words[$]);
   longint sum = 0;
   foreach (words[w]) begin
@@ -600,11 +658,11 @@ function automatic longint ctrl_reset_set_errors(longint words[$]);
     foreach (stream_valid[m]) if (m < n && stream_valid[m]) valid_before++;
     for (int i = 0; i < LANES / 16; i++) begin
       int l = 16 * i + valid_before % 16;
-      int y = 2 * int'($signed(ctrl_words[n][7*l+:7]));
-      int a = 2 * ((y >= -64) + (y >= 0) + (y >= 64)) - 3;
-      int e = y - 32 * a;
+      int z = 8 * int'($signed(ctrl_words[n][7*l+:7]));
+      int a = 2 * ((z >= -2 * LEVEL_RESET) + (z >= 0) + (z >= 2 * LEVEL_RESET)) - 3;
+      int e = z - LEVEL_RESET * a;
       if (e < 0) e = -e;
-      if (e > 255) e = 255;
+      if (e > BEQ_ERR_SAT) e = BEQ_ERR_SAT;
       sum += e * e;
     end
   end
