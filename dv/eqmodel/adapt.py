@@ -1,57 +1,16 @@
-import re
 from dataclasses import dataclass, field
-from pathlib import Path
-
 import numpy as np
 
 from . import model
 
-ROOT = Path(__file__).resolve().parents[2]
-INCLUDE = ROOT / "rtl" / "include"
-
 
 # SHARED CONSTANTS
 
-def _literal(text):
-    text = text.strip()
-    if text.startswith("{"):
-        value = 0
-        for part in text.strip("{}").split(","):
-            width, number = _sized(part.strip())
-            value = (value << width) | number
-        return value
-    if "'" in text:
-        return _sized(text)[1]
-    return int(text)
-
-
-def _sized(text):
-    match = re.fullmatch(r"(\d+)'([hdb])([0-9a-fA-F_]+)", text)
-    base = {"h": 16, "d": 10, "b": 2}[match.group(2)]
-    return int(match.group(1)), int(match.group(3).replace("_", ""), base)
-
-
-def read_include(name):
-    """Every localparam of an include file whose value is a literal or a concatenation of literals."""
-    values = {}
-    for line in (INCLUDE / name).read_text().splitlines():
-        match = re.match(r"\s*localparam\s+(?:integer\s+|\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);", line)
-        if not match:
-            continue
-        text = match.group(2).strip()
-        try:
-            values[match.group(1)] = _literal(text)
-        except (AttributeError, ValueError, KeyError):
-            # sums and products of earlier names
-            if re.fullmatch(r"[\w\s+\-*()]+", text):
-                values[match.group(1)] = eval(text, {"__builtins__": {}}, dict(values))
-    return values
-
-
-DEFS = read_include("beq_defs.vh")
-REGS = read_include("beq_regs.vh")
+DEFS = model.DEFS
+REGS = model.REGS
 
 FRAC = DEFS["BEQ_ADAPT_FRAC"]
+TAP_SHIFT = DEFS["BEQ_TAP_GRAD_SHIFT"]
 STRIDE = DEFS["BEQ_SAMPLE_STRIDE"]
 LAT_UPDATE = DEFS["BEQ_LAT_UPDATE"]
 LAT_MON = DEFS["BEQ_LAT_MON"]
@@ -70,6 +29,8 @@ COEFS = DEFS["BEQ_COEFS"]
 MAIN = model.PRE
 LEVEL = DEFS["BEQ_COEF_L"]
 H1 = DEFS["BEQ_COEF_H1"]
+
+UPPER_LSB = REGS["BEQ_LIMIT_UPPER_LSB"]
 
 GEAR_RESET = REGS["BEQ_GEAR_RESET"]
 MU_FAST_RESET = GEAR_RESET & 0xF
@@ -90,13 +51,20 @@ IRQ_MSE = 1 << REGS["BEQ_IRQ_MSE"]
 
 # COEFFICIENT FORMATS
 
-def signed8(value):
-    value &= 0xFF
-    return value - 256 if value & 0x80 else value
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
 
 
-def coef_value(index, byte):
-    return byte & 0xFF if index == LEVEL else signed8(byte)
+def coef_bits(index):
+    return model.H1_BITS if index == H1 else model.TAP_BITS
+
+
+def coef_value(index, field):
+    """A register field of coefficient index in its own format, L unsigned and the others signed."""
+    if index == LEVEL:
+        return field & model.LEVEL_MAX
+    return signed(field, coef_bits(index))
 
 
 def reset_coefs():
@@ -110,11 +78,23 @@ def reset_coefs():
 def limit_reset(index):
     if index == MAIN:
         return 0
-    return REGS["BEQ_LIMIT_UNSIGNED_RESET"] if index == LEVEL else REGS["BEQ_LIMIT_SIGNED_RESET"]
+    if index == LEVEL:
+        return REGS["BEQ_LIMIT_LEVEL_RESET"]
+    return REGS["BEQ_LIMIT_H1_RESET"] if index == H1 else REGS["BEQ_LIMIT_TAP_RESET"]
+
+
+def limit_mask(index):
+    field = (1 << coef_bits(index)) - 1
+    return (field << UPPER_LSB) | field
 
 
 def limit_pair(index, word):
-    return coef_value(index, word), coef_value(index, word >> 8)
+    return coef_value(index, word), coef_value(index, word >> UPPER_LSB)
+
+
+def limit_word(lo, hi, index=0):
+    field = (1 << coef_bits(index)) - 1
+    return ((hi & field) << UPPER_LSB) | (lo & field)
 
 
 def set_to_coefs(taps, level, h1):
@@ -135,10 +115,6 @@ def mon_word(enable, win, period):
 
 def ctrl_word(enable, u_log2):
     return (u_log2 << 4) | int(enable)
-
-
-def limit_word(lo, hi):
-    return ((hi & 0xFF) << 8) | (lo & 0xFF)
 
 
 # STIMULUS AND RESULT
@@ -203,6 +179,8 @@ class Engine:
         self.irq_enable = 0
         self.mse_thr = MSE_THR_RESET
         self.limits = [limit_reset(c) if self.built(c) else 0 for c in range(COEFS)]
+        self.limit_shadow = list(self.limits)
+        self.limit_written = [False] * COEFS
         self.mode_reg = self.stim.mode
         self.mode_use = self.stim.mode
         self.switch_end = -1
@@ -253,21 +231,26 @@ class Engine:
         lane = np.arange(phase, lanes, STRIDE)
         dec = out["dec"][0]
         chain = np.concatenate([[previous], dec[:-1]])
-        se = np.where(out["esign"][0][lane] == 1, -1, 1)
-        sa0 = np.where(dec[lane] <= 1, -1, 1)
-        sa1 = np.where(chain[lane] <= 1, -1, 1)
-        counts = [0] * COEFS
-        for j in range(-model.PRE, self.stim.post + 1):
-            if j == 0:
-                continue
-            sx = np.where(x[lanes + lane - j] < 0, -1, 1)
-            counts[j + model.PRE] = int(np.sum(-se * sx))
-        counts[LEVEL] = int(np.sum(se * sa0))
-        counts[H1] = int(np.sum(se * sa1))
-        error = out["z"][0][lane] - coefs[LEVEL] * model.AMPLITUDE[dec[lane]]
+        error = out["e"][0][lane]
+        counts = self.update_sums(error, model.AMPLITUDE[dec[lane]], model.AMPLITUDE[chain[lane]],
+                                  x, lanes + lane)
         square = int(np.sum(np.minimum(np.abs(error), ERR_SAT) ** 2))
         last = out["last"] if self.valid[n] else previous
         return {"counts": counts, "square": square, "lane": lane, "dec": dec[lane], "y": y}, last
+
+    def update_sums(self, error, a0, a1, x, position):
+        """Update sums u of every coefficient index from the sampled lanes' errors, decisions and samples.
+
+        x is the flat record of the previous, the current and the next word, and position the sampled
+        symbols' places in it."""
+        se = np.where(error < 0, -1, 1)
+        counts = [0] * COEFS
+        for j in range(-model.PRE, self.stim.post + 1):
+            if j != 0:
+                counts[j + model.PRE] = int(np.sum(-se * x[position - j]))
+        counts[LEVEL] = int(np.sum(se * a0))
+        counts[H1] = int(np.sum(se * a1))
+        return counts
 
     # REGISTER READ, VALUE AFTER THE PREVIOUS EDGE
 
@@ -358,13 +341,13 @@ class Engine:
         elif a["TAP0"] <= addr < a["TAP0"] + 4 * 11:
             c = (addr - a["TAP0"]) // 4
             if c < self.ntaps:
-                self.shadow[c] = signed8(data)
+                self.shadow[c] = coef_value(c, data)
                 self.written[c] = True
         elif addr == a["LEVEL"]:
-            self.shadow[LEVEL] = data & 0xFF
+            self.shadow[LEVEL] = coef_value(LEVEL, data)
             self.written[LEVEL] = True
         elif addr == a["H1"]:
-            self.shadow[H1] = signed8(data)
+            self.shadow[H1] = coef_value(H1, data)
             self.written[H1] = True
         elif addr == a["IRQ_STATUS"]:
             events["irq_clear"] = data & 7
@@ -375,9 +358,27 @@ class Engine:
         elif a["LIMIT0"] <= addr < a["LIMIT0"] + 4 * COEFS:
             c = (addr - a["LIMIT0"]) // 4
             if self.built(c) and c != MAIN:
-                self.limits[c] = data & 0xFFFF
+                self.limit_shadow[c] = data & limit_mask(c)
+                self.limit_written[c] = True
         else:
             raise ValueError(f"write to {addr:#x} not modelled")
+
+    def load_limits(self):
+        """Written limits into force, then every adapted coefficient of the new set clamped to them."""
+        for c in range(COEFS):
+            if self.limit_written[c]:
+                self.limits[c] = self.limit_shadow[c]
+                self.limit_written[c] = False
+        clamped = 0
+        for c in self.adapted:
+            lo, hi = limit_pair(c, self.limits[c])
+            value = min(self.active[c], hi)
+            value = max(value, lo)
+            if value != self.active[c]:
+                self.active[c] = value
+                self.integ[c] = value << FRAC
+                clamped |= 1 << c
+        return clamped
 
     # THE RUN
 
@@ -434,7 +435,8 @@ class Engine:
                     if seen_mask >> c & 1:
                         continue
                     lo, hi = limit_pair(c, seen_limits[c])
-                    value = self.integ[c] + (info[n]["counts"][c] << (FRAC - mu))
+                    shift = mu + (TAP_SHIFT if c < self.ntaps else 0)
+                    value = self.integ[c] + ((info[n]["counts"][c] << FRAC) >> shift)
                     if value > (hi << FRAC) + (1 << FRAC) - 1:
                         value = (hi << FRAC) + (1 << FRAC) - 1
                         clamped |= 1 << c
@@ -461,7 +463,7 @@ class Engine:
             if e in writes:
                 self.write(*writes[e], events)
             commit = events.get("commit", 0)
-            if commit == 1 and not any(self.written):
+            if commit == 1 and not any(self.written) and not any(self.limit_written):
                 commit = 0
             if commit & 2:
                 self.active = reset_coefs()
@@ -478,6 +480,8 @@ class Engine:
                         self.integ[c] = self.shadow[c] << FRAC
                         self.written[c] = False
                         clamped &= ~(1 << c)
+            if commit:
+                clamped |= self.load_limits()
             if events.get("gear"):
                 self.fast_count = 0
             if boundary or commit:

@@ -4,7 +4,7 @@ import numpy as np
 
 from . import adapt, model
 from .adapt import ADDR
-from .gen_cases import code_of, word_lines
+from .gen_cases import code_of, solution, word_lines
 
 GENERATOR = "dv/eqmodel/gen_cases.py"
 IRQ_ALL = adapt.IRQ_SETTLED | adapt.IRQ_LIMIT | adapt.IRQ_MSE
@@ -257,10 +257,9 @@ def channel_adapt_case(channel_words, chan, name, words, mode, lanes=112, post=5
 
 def code_for(chan, post):
     try:
-        level = chan.solution(post, "mmse").level
+        return code_of(solution(chan, post, "mmse"))
     except KeyError:
-        level = model.RESET_LEVEL
-    return int(np.clip(level, model.CODE_MIN, model.CODE_MAX))
+        return (model.RESET_LEVEL + (model.LEVEL_ONE >> 1)) >> model.LEVEL_FRAC
 
 
 def conv_words(lanes=112):
@@ -275,7 +274,7 @@ def conv_case(channel_words, chan, name, lanes=112, post=5):
     last = ((words >> CONV_WIN) << CONV_WIN) - 1
     edge = access.read(last + adapt.LAT_MSE + 1, "MSE")
     access.read(edge + APB_SPACING, "MON_STATUS")
-    mmse = chan.solution(post, "mmse").mse
+    mmse = solution(chan, post, "mmse").mse
     notes = [f"channel {chan.name}, {chan.loss_db:.2f} dB at Nyquist, adaptation from the reset set with the reset"
              f" gears and U, windows of {1 << CONV_WIN} words from word 0"]
     return AdaptCase(name, lanes, post, code_for(chan, post), reset_set(post), adc, np.ones(words, dtype=bool),
@@ -320,14 +319,14 @@ def commit_case(channel_words, chan):
     setup(access, 112, u_log2=2)
     post = 5
     values = adapt.set_to_coefs(model.reset_taps(post), model.RESET_LEVEL, model.RESET_H1)
-    values[3] = -12
-    values[adapt.LEVEL] = 30
+    values[3] = -48
+    values[adapt.LEVEL] = 120
     first = access.commit_set(100, values, post)
     access.coefs(first + APB_SPACING, post)
     access.exact_write(199, "H1", 40)
     frozen = access.exact_write(201, "COMMIT", 1)
-    access.exact_write(228, "TAP0", 5, 0)
-    access.exact_write(230, "TAP0", 9, 0)
+    access.exact_write(228, "TAP0", 20, 0)
+    access.exact_write(230, "TAP0", 36, 0)
     twice = access.exact_write(232, "COMMIT", 1)
     access.coefs(240, post)
     freeze = [(190, 1), (260, 0)]
@@ -342,8 +341,8 @@ def commit_case(channel_words, chan):
 
     # commit of c(+2) and L on a boundary
     bound = next(e for e in engine.boundary_edges if e > edge + 10)
-    access.exact_write(bound - 2 * APB_SPACING, "TAP0", 7, 4)
-    access.exact_write(bound - APB_SPACING, "LEVEL", 34)
+    access.exact_write(bound - 2 * APB_SPACING, "TAP0", 28, 4)
+    access.exact_write(bound - APB_SPACING, "LEVEL", 136)
     access.exact_write(bound, "COMMIT", 1)
     access.coefs(bound + APB_SPACING, post)
 
@@ -361,33 +360,36 @@ def commit_case(channel_words, chan):
 def limits_case(channel_words, chan):
     access = Access()
     setup(access, 112, irq=adapt.IRQ_LIMIT)
-    # L and c(-2) meet odd upper limits, so that a lost bit 0 shows
-    access.write(10, "LIMIT0", adapt.limit_word(3, 20), 3)         # c(+1) held at its lower limit
-    access.write(12, "LIMIT0", adapt.limit_word(0, 31), adapt.LEVEL)
-    access.write(14, "LIMIT0", adapt.limit_word(3, -3), 1)         # crossed, the lower limit wins
-    access.write(16, "LIMIT0", adapt.limit_word(1, 2), adapt.H1)
+    # L and c(-2) meet odd upper limits, so that a lost bit 0 shows; the commit clamps the reset set to them
+    access.write(10, "LIMIT0", adapt.limit_word(12, 80), 3)                    # c(+1) held at its lower limit
+    access.write(12, "LIMIT0", adapt.limit_word(0, 127, adapt.LEVEL), adapt.LEVEL)
+    access.write(14, "LIMIT0", adapt.limit_word(12, -12), 1)                  # crossed, the lower limit wins
+    access.write(16, "LIMIT0", adapt.limit_word(1, 2, adapt.H1), adapt.H1)
     access.read(18, "LIMIT0", 1)
+    access.write(20, "COMMIT", 1)
+    access.reads_of(22, ("LIMIT0", "LIMIT_FLAGS"))
     status_reads(access, 60, 5)
     access.write(150, "IRQ_STATUS", adapt.IRQ_LIMIT)               # meets a new clamp, stays set
     access.write(152, "LIMIT_FLAGS", 1 << 1)
     access.reads_of(154, ("IRQ_STATUS", "LIMIT_FLAGS"))
     for step, c in enumerate((3, adapt.LEVEL, 1, adapt.H1)):
         access.write(200 + APB_SPACING * step, "LIMIT0", adapt.limit_reset(c), c)
+    access.write(208, "COMMIT", 1)
     access.write(230, "LIMIT_FLAGS", 0x1FFF)
     access.write(232, "IRQ_STATUS", adapt.IRQ_LIMIT)
     status_reads(access, 260, 5)
 
-    # the commit stands outside the limits while c(-2) is masked, and its next update clamps it
+    # a commit beyond the new limit of c(-2) while it is masked is clamped at the commit all the same
     access.write(296, "ADAPT_MASK", 1 << 0)
-    access.write(300, "LIMIT0", adapt.limit_word(-2, 3), 0)
-    access.write(302, "TAP0", 40, 0)
+    access.write(300, "LIMIT0", adapt.limit_word(-8, 13), 0)
+    access.write(302, "TAP0", 160, 0)
     access.write(304, "COMMIT", 1)
     access.read(306, "TAP0", 0)
     access.write(308, "ADAPT_MASK", 0)
     access.reads_of(320, ("TAP0", "LIMIT_FLAGS", "IRQ_STATUS"))
-    notes = ["limits: c(+1) [3, 20], L [0, 31], c(-1) crossed [3, -3], h1 [1, 2], reset limits written at edges"
-             " 200-206, c(-2) [-2, 3] with 40 committed at edge 304 while masked (edges 297-308), LIMIT interrupt"
-             " enabled"]
+    notes = ["limits committed at edge 20: c(+1) [12, 80], L [0, 127], c(-1) crossed [12, -12], h1 [1, 2]; reset"
+             " limits written at edges 200-206 and committed at 208; c(-2) [-8, 13] with 160 committed at edge 304"
+             " while masked (edges 297-308); LIMIT interrupt enabled"]
     return scenario(channel_words, chan, "adapt_limits", 360, 0, access, notes)
 
 
@@ -481,7 +483,7 @@ def reset_coef_case(channel_words, chan):
     access.write(200, "COMMIT", 2)
     edge = access.reads_of(202, ("LEVEL", "H1", "ADAPT_STATUS"))
     access.coefs(edge, 5)
-    values = adapt.set_to_coefs([4, -3, 60, -10, 2, 0, 1, 0], 36, -20)
+    values = adapt.set_to_coefs([16, -12, 240, -40, 8, 0, 4, 0], 144, -20)
     access.write(300, "ADAPT_GEAR", adapt.gear_word(4, 8, 20))
     edge = access.commit_set(320, values, 5, bits=3)                 # the coefficient reset wins
     access.coefs(edge + APB_SPACING, 5)
@@ -536,10 +538,10 @@ def specs(channel_set, channel_words, gain_words):
         name = f"conv_{chan.name}"
         out[name] = (lambda c=chan, n=name: conv_case(channel_words, c, n))
         out[f"gain_adapt_{chan.name}"] = (lambda c=chan: gain_adapt_case(
-            channel_words, c, f"gain_adapt_{c.name}", f"{c.name}_gain_stress", c.solution(5, "stress_mmse"), 0,
+            channel_words, c, f"gain_adapt_{c.name}", f"{c.name}_gain_stress", solution(c, 5, "stress_mmse"), 0,
             gain_words))
         out[f"gain_adapt_h05_{chan.name}"] = (lambda c=chan: gain_adapt_case(
-            channel_words, c, f"gain_adapt_h05_{c.name}", f"{c.name}_gain_stress_h05", c.solution(5, "stress_half"),
+            channel_words, c, f"gain_adapt_h05_{c.name}", f"{c.name}_gain_stress_h05", solution(c, 5, "stress_half"),
             1 << adapt.H1, gain_words))
 
     chan = channel_set[SCENARIO_CHANNEL]

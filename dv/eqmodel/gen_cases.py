@@ -125,12 +125,48 @@ def channel_words(chan, name, words, lanes):
     return adc.reshape(words, lanes), sent.reshape(words, lanes)
 
 
+# CHANNEL SOLUTIONS IN THE COEFFICIENT FORMATS
+
+def quantized(post, kind, taps, level, h1, mse):
+    return channels.Solution(
+        post=post,
+        kind=kind,
+        taps=[int(np.clip(round(t * model.TAP_ONE), model.TAP_MIN, model.TAP_MAX)) for t in taps],
+        level=int(np.clip(round(level * model.LEVEL_ONE), model.LEVEL_MIN, model.LEVEL_MAX)),
+        h1=int(np.clip(round(h1 * model.H1_ONE), model.H1_MIN, model.H1_MAX)),
+        mse=mse,
+        level_float=level,
+        h1_float=h1,
+    )
+
+
+@lru_cache(maxsize=None)
+def solved(index, post, kind):
+    chan = channels.read()[index]
+    if kind.startswith("stress_"):
+        chan = chan.stressed()
+    seed = channels.SOLVE_SEED + index
+    levels, adc = channels.record(chan, channels.SOLVE_SYMBOLS, seed, seed)
+    h1 = channels.HALF if kind.endswith("half") else None
+    return quantized(post, kind, *channels.solve(levels, adc, post, h1))
+
+
+def solution(chan, post, kind):
+    """The channel file's solution, solved again where the file holds it in other coefficient formats."""
+    held = chan.solution(post, kind)
+    if held.taps[model.PRE] == model.TAP_ONE and held.level == round(held.level_float * model.LEVEL_ONE):
+        return held
+    return solved(chan.index, post, kind)
+
+
 def set_of(solution):
     return (solution.taps, solution.level, solution.h1)
 
 
 def code_of(solution):
-    return int(np.clip(solution.level, model.CODE_MIN, model.CODE_MAX))
+    """Threshold code at the upper data threshold 2L, as 8 codes are 2 y LSBs."""
+    code = (solution.level + (model.LEVEL_ONE >> 1)) >> model.LEVEL_FRAC
+    return int(np.clip(code, model.CODE_MIN, model.CODE_MAX))
 
 
 def channel_case(chan, name, solution, words, lanes=DEFAULT_LANES, valid=None, sets=None, note="",
@@ -174,13 +210,13 @@ def gap_valid(words):
 
 
 def set_change_sets(chan, post):
-    free, half = chan.solution(post, "mmse"), chan.solution(post, "half")
+    free, half = solution(chan, post, "mmse"), solution(chan, post, "half")
     rng = np.random.default_rng(seeds(f"{chan.name}_sets")[0])
-    nudged = [int(np.clip(t + rng.integers(-6, 7), model.TAP_MIN, model.TAP_MAX)) for t in free.taps]
+    nudged = [int(np.clip(t + rng.integers(-24, 25), model.TAP_MIN, model.TAP_MAX)) for t in free.taps]
     return [
         (0, *set_of(free)),
         (SET_SPACING, *set_of(half)),
-        (2 * SET_SPACING, nudged, free.level + 3, free.h1 + 20),
+        (2 * SET_SPACING, nudged, free.level + 12, free.h1 + 20),
         (3 * SET_SPACING, *set_of(free)),
     ]
 
@@ -191,53 +227,53 @@ def all_cases(gain_words=GAIN_WORDS, channel_set=None):
 
     # AGREEMENT, EVERY CHANNEL
     for chan in channel_set:
-        free = chan.solution(DEFAULT_POST, "mmse")
-        half = chan.solution(DEFAULT_POST, "half")
+        free = solution(chan, DEFAULT_POST, "mmse")
+        half = solution(chan, DEFAULT_POST, "half")
         cases.append(channel_case(chan, f"{chan.name}_agree", free, AGREE_WORDS))
         cases.append(channel_case(chan, f"{chan.name}_h05", half, AGREE_WORDS))
 
     # VALID GAPS, SET CHANGES, RANDOM SAMPLES
     chan = channel_set[GAP_CHANNEL]
-    cases.append(channel_case(chan, "gap", chan.solution(DEFAULT_POST, "mmse"), AGREE_WORDS,
+    cases.append(channel_case(chan, "gap", solution(chan, DEFAULT_POST, "mmse"), AGREE_WORDS,
                               valid=gap_valid(AGREE_WORDS), note=", invalid words 0, 21, 47-48, 80-84, 95, 97-98"))
     chan = channel_set[SET_CHANNEL]
-    cases.append(channel_case(chan, "set_change", chan.solution(DEFAULT_POST, "mmse"), 4 * SET_SPACING,
+    cases.append(channel_case(chan, "set_change", solution(chan, DEFAULT_POST, "mmse"), 4 * SET_SPACING,
                               sets=set_change_sets(chan, DEFAULT_POST), note=", then half, nudged and mmse again"))
     cases.append(random_case("random", DEFAULT_LANES, DEFAULT_POST))
 
     # 16 LANES
     for chan in channel_set:
-        cases.append(channel_case(chan, f"{chan.name}_agree_l16", chan.solution(DEFAULT_POST, "mmse"),
+        cases.append(channel_case(chan, f"{chan.name}_agree_l16", solution(chan, DEFAULT_POST, "mmse"),
                                   7 * AGREE_WORDS // 2, SHORT_LANES))
     chan = channel_set[LANES16_CHANNEL]
-    cases.append(channel_case(chan, "l16_agree", chan.solution(DEFAULT_POST, "mmse"), 7 * AGREE_WORDS // 2,
+    cases.append(channel_case(chan, "l16_agree", solution(chan, DEFAULT_POST, "mmse"), 7 * AGREE_WORDS // 2,
                               SHORT_LANES))
-    cases.append(channel_case(chan, "l16_h05", chan.solution(DEFAULT_POST, "half"), 7 * AGREE_WORDS // 2,
+    cases.append(channel_case(chan, "l16_h05", solution(chan, DEFAULT_POST, "half"), 7 * AGREE_WORDS // 2,
                               SHORT_LANES))
-    cases.append(channel_case(chan, "l16_gap", chan.solution(DEFAULT_POST, "mmse"), AGREE_WORDS, SHORT_LANES,
+    cases.append(channel_case(chan, "l16_gap", solution(chan, DEFAULT_POST, "mmse"), AGREE_WORDS, SHORT_LANES,
                               valid=gap_valid(AGREE_WORDS), note=", invalid words 0, 21, 47-48, 80-84, 95, 97-98"))
     cases.append(random_case("l16_random", SHORT_LANES, DEFAULT_POST))
 
     # FFE_POST 2 AND 8
     chan = channel_set[POST_CHANNEL]
     for post in (2, 8):
-        cases.append(channel_case(chan, f"p{post}_agree", chan.solution(post, "mmse"), AGREE_WORDS // 2))
-        cases.append(channel_case(chan, f"p{post}_h05", chan.solution(post, "half"), AGREE_WORDS // 2))
+        cases.append(channel_case(chan, f"p{post}_agree", solution(chan, post, "mmse"), AGREE_WORDS // 2))
+        cases.append(channel_case(chan, f"p{post}_h05", solution(chan, post, "half"), AGREE_WORDS // 2))
         cases.append(random_case(f"p{post}_random", DEFAULT_LANES, post, RANDOM_WORDS))
 
     # GAIN RECORDS
     for chan in channel_set:
         stressed = chan.stressed()
-        cases.append(channel_case(chan, f"{chan.name}_gain", chan.solution(DEFAULT_POST, "mmse"), gain_words,
+        cases.append(channel_case(chan, f"{chan.name}_gain", solution(chan, DEFAULT_POST, "mmse"), gain_words,
                                   whole_record=True))
-        cases.append(channel_case(chan, f"{chan.name}_gain_h05", chan.solution(DEFAULT_POST, "half"), gain_words,
+        cases.append(channel_case(chan, f"{chan.name}_gain_h05", solution(chan, DEFAULT_POST, "half"), gain_words,
                                   whole_record=True))
         cases.append(channel_case(stressed, f"{chan.name}_gain_stress",
-                                  chan.solution(DEFAULT_POST, "stress_mmse"), gain_words,
+                                  solution(chan, DEFAULT_POST, "stress_mmse"), gain_words,
                                   note=f", Gaussian noise raised to noise_mul {chan.stress_noise_mul}",
                                   whole_record=True))
         cases.append(channel_case(stressed, f"{chan.name}_gain_stress_h05",
-                                  chan.solution(DEFAULT_POST, "stress_half"), gain_words,
+                                  solution(chan, DEFAULT_POST, "stress_half"), gain_words,
                                   note=f", Gaussian noise raised to noise_mul {chan.stress_noise_mul}",
                                   whole_record=True))
     return cases
@@ -249,7 +285,7 @@ def post_solution(chan, post):
     """MMSE set of a post-cursor count that the channel file does not hold, on a shorter solving record."""
     seed = channels.SOLVE_SEED + chan.index
     levels, adc = channels.record(chan, OPTION_SOLVE_SYMBOLS, seed, seed)
-    return channels.quantized(post, "mmse", *channels.solve(levels, adc, post))
+    return quantized(post, "mmse", *channels.solve(levels, adc, post))
 
 
 def option_specs(channel_set):
@@ -257,7 +293,7 @@ def option_specs(channel_set):
     for n, lanes in enumerate(OPTION_LANES):
         chan = channel_set[2 * n + 1]
         name = f"{chan.name}_agree_l{lanes}"
-        out[name] = (lambda c=chan, n=name, width=lanes: channel_case(c, n, c.solution(DEFAULT_POST, "mmse"),
+        out[name] = (lambda c=chan, n=name, width=lanes: channel_case(c, n, solution(c, DEFAULT_POST, "mmse"),
                                                                      AGREE_WORDS * 112 // width // 2, width))
     chan = channel_set[POST_CHANNEL]
     for post in OPTION_POSTS:

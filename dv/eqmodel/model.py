@@ -1,24 +1,76 @@
+import re
 from dataclasses import dataclass
+from pathlib import Path
 
 import numpy as np
 
+INCLUDE = Path(__file__).resolve().parents[2] / "rtl" / "include"
+
+
+# SHARED CONSTANTS
+
+def _sized(text):
+    match = re.fullmatch(r"(\d+)'([hdb])([0-9a-fA-F_]+)", text)
+    base = {"h": 16, "d": 10, "b": 2}[match.group(2)]
+    return int(match.group(1)), int(match.group(3).replace("_", ""), base)
+
+
+def _literal(text):
+    text = text.strip()
+    if text.startswith("{"):
+        value = 0
+        for part in text.strip("{}").split(","):
+            width, number = _sized(part.strip())
+            value = (value << width) | number
+        return value
+    if "'" in text:
+        return _sized(text)[1]
+    return int(text)
+
+
+def read_include(name):
+    """Every localparam of an include file whose value is a literal or a concatenation of literals."""
+    values = {}
+    for line in (INCLUDE / name).read_text().splitlines():
+        match = re.match(r"\s*localparam\s+(?:integer\s+|\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);", line)
+        if not match:
+            continue
+        text = match.group(2).strip()
+        try:
+            values[match.group(1)] = _literal(text)
+        except (AttributeError, ValueError, KeyError):
+            # sums and products of earlier names
+            if re.fullmatch(r"[\w\s+\-*()]+", text):
+                values[match.group(1)] = eval(text, {"__builtins__": {}}, dict(values))
+    return values
+
+
+DEFS = read_include("beq_defs.vh")
+REGS = read_include("beq_regs.vh")
+
 # FORMATS
-ADC_BITS = 7
-ADC_MIN, ADC_MAX = -64, 63
-TAP_MIN, TAP_MAX = -128, 127
-TAP_ONE = 64
-LEVEL_MIN, LEVEL_MAX = 0, 255
-H1_MIN, H1_MAX = -128, 127
-H1_ONE = 128
-CODE_MIN, CODE_MAX = -64, 63
-PRE = 2
-Y_SHIFT = 5
-Y_MIN, Y_MAX = -256, 255
-STATES = 4
+ADC_BITS = DEFS["BEQ_ADC_W"]
+ADC_MIN, ADC_MAX = -(1 << (ADC_BITS - 1)), (1 << (ADC_BITS - 1)) - 1
+TAP_BITS = DEFS["BEQ_COEF_W"]
+TAP_MIN, TAP_MAX = -(1 << (TAP_BITS - 1)), (1 << (TAP_BITS - 1)) - 1
+TAP_ONE = 1 << DEFS["BEQ_COEF_FRAC"]
+LEVEL_BITS = DEFS["BEQ_LEVEL_W"]
+LEVEL_MIN, LEVEL_MAX = 0, (1 << LEVEL_BITS) - 1
+LEVEL_FRAC = DEFS["BEQ_LEVEL_FRAC"]
+LEVEL_ONE = 1 << LEVEL_FRAC             # L, P, z and e in quarters of a y LSB
+H1_BITS = DEFS["BEQ_H1_W"]
+H1_MIN, H1_MAX = -(1 << (H1_BITS - 1)), (1 << (H1_BITS - 1)) - 1
+H1_ONE = 1 << DEFS["BEQ_H1_FRAC"]
+CODE_MIN, CODE_MAX = -(1 << (DEFS["BEQ_CODE_W"] - 1)), (1 << (DEFS["BEQ_CODE_W"] - 1)) - 1
+THR_SHIFT = DEFS["BEQ_THR_SHIFT"]
+PRE = DEFS["BEQ_FFE_PRE"]
+Y_SHIFT = DEFS["BEQ_Y_SHIFT"]
+Y_MIN, Y_MAX = -(1 << (DEFS["BEQ_Y_W"] - 1)), (1 << (DEFS["BEQ_Y_W"] - 1)) - 1
+STATES = DEFS["BEQ_STATES"]
 AMPLITUDE = np.array([-3, -1, 1, 3], dtype=np.int64)
 
-RESET_LEVEL = 32
-RESET_H1 = 0
+RESET_LEVEL = DEFS["BEQ_LEVEL_RESET"]
+RESET_H1 = DEFS["BEQ_H1_RESET"]
 
 
 def reset_taps(post):
@@ -34,6 +86,7 @@ class Metric:
     block: int = 16
     warmup: int = 8
     depth: int = 8
+    rounded: bool = True    # target rounded to whole y LSBs, else compared in quarter LSBs
 
     @property
     def window(self):
@@ -52,7 +105,7 @@ class Metric:
         return int(self.window * self.bm_max).bit_length()
 
     def label(self):
-        return f"sat{self.diff_max}_shift{self.shift}"
+        return f"sat{self.diff_max}_shift{self.shift}" + ("" if self.rounded else "_quarter")
 
 
 # The plan's starting point, kept as the margin reference of the gain table
@@ -117,7 +170,7 @@ def ffe(adc, valid, taps):
 def postcursor(level, h1):
     level = np.asarray(level, dtype=np.int64)
     h1 = np.asarray(h1, dtype=np.int64)
-    return (level * h1 + (H1_ONE >> 1)) >> 7
+    return (level * h1 + (H1_ONE >> 1)) >> DEFS["BEQ_H1_FRAC"]
 
 
 # DFE
@@ -133,7 +186,7 @@ def compose_scan(maps):
 
 
 def dfe(y, valid, level, post, code, thr_en=1, previous=0):
-    """DFE decisions, error bits and error signs of words y (W, lanes); level and post per word.
+    """DFE decisions, error bits and error signs of words y (W, lanes); level and post per word, in quarter LSBs.
 
     Invalid words keep the previous decision and give zero outputs."""
     y = np.asarray(y, dtype=np.int64)
@@ -143,17 +196,18 @@ def dfe(y, valid, level, post, code, thr_en=1, previous=0):
     ls = np.repeat(np.asarray(level, dtype=np.int64), lanes)
     ps = np.repeat(np.asarray(post, dtype=np.int64), lanes)
 
-    z_all = ys[:, None] - ps[:, None] * AMPLITUDE[None, :]
+    z_all = LEVEL_ONE * ys[:, None] - ps[:, None] * AMPLITUDE[None, :]
     maps = ((z_all >= -2 * ls[:, None]).astype(np.int8) + (z_all >= 0) + (z_all >= 2 * ls[:, None])).astype(np.int8)
     identity = np.arange(STATES, dtype=np.int8)
     maps[~valid_sym] = identity
     chain = compose_scan(maps)[:, previous]
 
     before = np.concatenate([[previous], chain[:-1]]).astype(np.int64)
-    z = ys - ps * AMPLITUDE[before]
+    z = LEVEL_ONE * ys - ps * AMPLITUDE[before]
     dec = chain.astype(np.int64)
-    esign = (z - ls * AMPLITUDE[dec] < 0).astype(np.int64)
-    err = ((z > 2 * int(code)) & bool(thr_en)).astype(np.int64)
+    e = z - ls * AMPLITUDE[dec]
+    esign = (e < 0).astype(np.int64)
+    err = ((z > (int(code) << THR_SHIFT)) & bool(thr_en)).astype(np.int64)
     keep = valid_sym.astype(np.int64)
     shape = (words, lanes)
     return {
@@ -161,6 +215,7 @@ def dfe(y, valid, level, post, code, thr_en=1, previous=0):
         "err": (err * keep).reshape(shape),
         "esign": (esign * keep).reshape(shape),
         "z": z.reshape(shape),
+        "e": e.reshape(shape),
         "last": int(chain[-1]) if len(chain) else previous,
     }
 
@@ -168,13 +223,17 @@ def dfe(y, valid, level, post, code, thr_en=1, previous=0):
 # VITERBI STEPS
 
 def branch_metrics(y, level, post, metric):
-    """Branch metric (..., p, q) of samples y (...) with per-sample level and post."""
+    """Branch metric (..., p, q) of samples y (...) with per-sample level and post in quarter LSBs."""
     y = np.asarray(y, dtype=np.int64)
     level = np.asarray(level, dtype=np.int64)
     post = np.asarray(post, dtype=np.int64)
     target = level[..., None, None] * AMPLITUDE[None, :] + post[..., None, None] * AMPLITUDE[:, None]
-    e = np.minimum(np.abs(y[..., None, None] - target), metric.diff_max).astype(np.int32)
-    return (e * e) >> metric.shift
+    if metric.rounded:
+        rounded = (target + (LEVEL_ONE >> 1)) >> LEVEL_FRAC
+        e = np.minimum(np.abs(y[..., None, None] - rounded), metric.diff_max).astype(np.int32)
+        return (e * e) >> metric.shift
+    e = np.minimum(np.abs(LEVEL_ONE * y[..., None, None] - target), metric.diff_max << LEVEL_FRAC).astype(np.int32)
+    return (e * e) >> (metric.shift + 2 * LEVEL_FRAC)
 
 
 def acs(metrics, bm):

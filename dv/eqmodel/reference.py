@@ -7,12 +7,14 @@ def postcursor(level, h1):
     return (level * h1 + 64) // 128
 
 
-def branch_metric(y, level, post, p, q, diff_max, shift):
-    e = abs(y - (level * LEVELS[q] + post * LEVELS[p]))
-    return min(e, diff_max) ** 2 >> shift
+def branch_metric(y, level, post, p, q, diff_max, shift, rounded=True):
+    target = level * LEVELS[q] + post * LEVELS[p]
+    if rounded:
+        return min(abs(y - (target + 2) // 4), diff_max) ** 2 >> shift
+    return min(abs(4 * y - target), 4 * diff_max) ** 2 >> (shift + 4)
 
 
-def window_viterbi(y, level, post, diff_max=63, shift=4):
+def window_viterbi(y, level, post, diff_max=63, shift=4, rounded=True):
     """Plain Viterbi over one window: metrics 0 at the start, ties to the smallest state."""
     metrics = [0, 0, 0, 0]
     survivors = []
@@ -21,7 +23,7 @@ def window_viterbi(y, level, post, diff_max=63, shift=4):
         for q in range(4):
             best, arg = None, None
             for p in range(4):
-                value = metrics[p] + branch_metric(sample, level, post, p, q, diff_max, shift)
+                value = metrics[p] + branch_metric(sample, level, post, p, q, diff_max, shift, rounded)
                 if best is None or value < best:
                     best, arg = value, p
             new.append(best)

@@ -5,11 +5,12 @@ from . import adapt, model
 from .adapt import ADDR, H1, LEVEL
 
 # Every word of these records has the same sample x = 20 on all 16 lanes, the reset set and h1 = 0, so
-# y = 2x = 40, P = 0, every decision is level index 2 (a = +1) and every error is 40 - 32 = +8. The error
-# sign is therefore +1, sa0 = sa1 = +1 and every sx is +1 (zero samples count as +1), so with one sampled
-# lane a word the update counts are +1 for L and h1 and -1 for the taps. Words up to 12 use the reset set,
-# so the updates at edges 12 to 23 (words 1 to 12) all have these counts. The adaptation enable is written
-# at edge 0, so word 1 is the first adaptation word and its update edge is 12.
+# y = (256 * 20 + 64) >>> 7 = 40, z = 160 in quarter LSBs, P = 0, every decision is level index 2 (a = +1)
+# and every error is 160 - 128 = +32. The error sign is therefore +1, so with one sampled lane a word the
+# update sums are +1 for L and h1 and -20 for the taps. At MU 0 an update moves L and h1 by one LSB and
+# the taps by 20/32 LSB. Words up to 12 use the reset set, so the updates at edges 12 to 23 (words 1 to
+# 12) all have these sums. The adaptation enable is written at edge 0, so word 1 is the first adaptation
+# word and its update edge is 12.
 
 LANES = 16
 POST = 5
@@ -24,7 +25,7 @@ def run(words=40, sample=20, writes=None, reads=(), freeze=(), valid=None, gear=
         writes.setdefault(1, (ADDR["ADAPT_GEAR"], adapt.gear_word(*gear)))
     adc = np.full((words, LANES), sample, dtype=np.int64)
     valid = np.ones(words, dtype=bool) if valid is None else np.asarray(valid)
-    set0 = adapt.set_to_coefs(model.reset_taps(POST), 32, 0) if set0 is None else set0
+    set0 = adapt.set_to_coefs(model.reset_taps(POST), 128, 0) if set0 is None else set0
     stim = adapt.Stimulus(LANES, POST, 0, adc, valid, set0, 0, writes, list(reads), list(freeze))
     engine = adapt.Engine(stim)
     result = engine.run()
@@ -37,60 +38,65 @@ def used(engine, word, index):
 
 def test_one_update_moves_every_adapted_coefficient_one_step():
     engine, _, _ = run()
-    assert used(engine, 12, LEVEL) == 32 and used(engine, 12, H1) == 0
-    assert used(engine, 13, LEVEL) == 33 and used(engine, 13, H1) == 1
+    assert used(engine, 12, LEVEL) == 128 and used(engine, 12, H1) == 0
+    assert used(engine, 13, LEVEL) == 129 and used(engine, 13, H1) == 1
     assert [used(engine, 13, c) for c in TAPS] == [-1] * len(TAPS)
-    assert used(engine, 13, model.PRE) == 64
-    # words 1 to 12 give the same counts, one LSB a set at MU 0
-    assert [used(engine, 13 + i, LEVEL) for i in range(12)] == list(range(33, 45))
+    assert used(engine, 13, model.PRE) == 256
+    # words 1 to 12 give the same sums, one LSB a set for L and 0.625 for the taps at MU 0
+    assert [used(engine, 13 + i, LEVEL) for i in range(12)] == list(range(129, 141))
+    assert [used(engine, 13 + i, 3) for i in range(5)] == [-1, -2, -2, -3, -4]
 
 
 def test_mu_scales_the_step():
     engine, _, _ = run(gear=(4, 8, 2048))
-    # 1/16 LSB an update: L reaches 33 after 16 updates, at edge 27, so word 28 is the first with 33
-    assert used(engine, 27, LEVEL) == 32
-    assert used(engine, 28, LEVEL) == 33
-    # a negative fraction floors to -1 at once, and -1 - 1/16 to -2 at the 17th update
-    assert [used(engine, w, 3) for w in (12, 13, 28, 29)] == [0, -1, -1, -2]
+    # 1/16 LSB an update: L reaches 129 after 16 updates, at edge 27, so word 28 is the first with 129
+    assert used(engine, 27, LEVEL) == 128
+    assert used(engine, 28, LEVEL) == 129
+    # taps move 20/512 LSB an update: a negative fraction floors to -1 at once, and the 26th update, at
+    # edge 37, passes -1
+    assert [used(engine, w, 3) for w in (12, 13, 37, 38)] == [0, -1, -1, -2]
 
 
 def test_register_read_returns_the_value_before_its_edge():
     reads = [(12, ADDR["LEVEL"]), (13, ADDR["LEVEL"]), (14, ADDR["H1"]), (15, ADDR["TAP0"] + 4 * 3)]
     _, _, got = run(reads=reads)
-    assert got[(12, ADDR["LEVEL"])] == 32
-    assert got[(13, ADDR["LEVEL"])] == 33
+    assert got[(12, ADDR["LEVEL"])] == 128
+    assert got[(13, ADDR["LEVEL"])] == 129
     assert got[(14, ADDR["H1"])] == 2
-    assert got[(15, ADDR["TAP0"] + 12)] == 0xFFFFFFFD
+    assert got[(15, ADDR["TAP0"] + 12)] == 0xFFFFFFFE
 
 
 def test_clamp_at_each_end_sets_flags_and_interrupt():
     writes = {
-        2: (ADDR["LIMIT0"] + 4 * LEVEL, adapt.limit_word(0, 34)),
-        3: (ADDR["LIMIT0"] + 4 * 3, adapt.limit_word(-2, 127)),
+        2: (ADDR["LIMIT0"] + 4 * LEVEL, adapt.limit_word(0, 129, LEVEL)),
+        3: (ADDR["LIMIT0"] + 4 * 3, adapt.limit_word(-1, 511)),
         4: (ADDR["IRQ_ENABLE"], adapt.IRQ_LIMIT),
+        5: (ADDR["COMMIT"], 1),
     }
-    reads = [(15, ADDR["LIMIT_FLAGS"]), (16, ADDR["LIMIT_FLAGS"]), (16 + 1, ADDR["IRQ_STATUS"])]
+    reads = [(14, ADDR["LIMIT_FLAGS"]), (15, ADDR["LIMIT_FLAGS"]), (16, ADDR["IRQ_STATUS"])]
     engine, result, got = run(writes=writes, reads=reads)
-    # L 33, 34, then held at 34; c(+1) -1, -2, then held at -2; the first clamps are at edge 14
-    assert [used(engine, w, LEVEL) for w in (13, 14, 15, 16)] == [33, 34, 34, 34]
-    assert [used(engine, w, 3) for w in (13, 14, 15, 16)] == [-1, -2, -2, -2]
-    assert used(engine, 16, 4) == -4
-    assert got[(15, ADDR["LIMIT_FLAGS"])] == 0
-    assert got[(16, ADDR["LIMIT_FLAGS"])] == (1 << LEVEL) | (1 << 3)
-    assert got[(17, ADDR["IRQ_STATUS"])] == adapt.IRQ_LIMIT
-    assert result.irq[15] == 0 and result.irq[16] == 1
+    # L 129, then held at 129; c(+1) -1 (-0.625), then held at -1 (-1.25 clamped); both clamp first at 13
+    assert [used(engine, w, LEVEL) for w in (13, 14, 15, 16)] == [129, 129, 129, 129]
+    assert [used(engine, w, 3) for w in (13, 14, 15, 16)] == [-1, -1, -1, -1]
+    assert used(engine, 15, 4) == -2 and used(engine, 16, 4) == -3
+    assert got[(14, ADDR["LIMIT_FLAGS"])] == 0
+    assert got[(15, ADDR["LIMIT_FLAGS"])] == (1 << LEVEL) | (1 << 3)
+    assert got[(16, ADDR["IRQ_STATUS"])] == adapt.IRQ_LIMIT
+    assert result.irq[14] == 0 and result.irq[15] == 1
 
 
 def test_crossed_limits_give_the_lower_limit():
-    writes = {2: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(5, -5))}
-    engine, _, got = run(writes=writes, reads=[(14, ADDR["LIMIT_FLAGS"])])
-    assert used(engine, 13, H1) == 5 and used(engine, 20, H1) == 5
-    assert got[(14, ADDR["LIMIT_FLAGS"])] == 1 << H1
+    writes = {2: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(5, -5, H1)), 3: (ADDR["COMMIT"], 1)}
+    engine, _, got = run(writes=writes, reads=[(4, ADDR["LIMIT_FLAGS"]), (5, ADDR["LIMIT_FLAGS"])])
+    # the commit at edge 3 clamps h1 0 to -5 and then to 5, and flags it at edge 4
+    assert used(engine, 3, H1) == 0 and used(engine, 4, H1) == 5 and used(engine, 20, H1) == 5
+    assert got[(4, ADDR["LIMIT_FLAGS"])] == 0 and got[(5, ADDR["LIMIT_FLAGS"])] == 1 << H1
 
 
 def test_limit_flags_clear_loses_to_a_clamp_at_its_edge():
     writes = {
-        2: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(5, -5)),
+        2: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(5, -5, H1)),
+        3: (ADDR["COMMIT"], 1),
         20: (ADDR["LIMIT_FLAGS"], 1 << H1),
         21: (ADDR["IRQ_STATUS"], adapt.IRQ_LIMIT),
     }
@@ -102,7 +108,7 @@ def test_limit_flags_clear_loses_to_a_clamp_at_its_edge():
 def test_u4_boundary_every_fourth_adaptation_word():
     engine, result, _ = run(u_log2=2)
     # counts 1, 2, 3 at edges 12 to 14, the boundary at 15 loads four steps at once
-    assert [used(engine, w, LEVEL) for w in (13, 15, 16, 19, 20)] == [32, 32, 36, 36, 40]
+    assert [used(engine, w, LEVEL) for w in (13, 15, 16, 19, 20)] == [128, 128, 132, 132, 136]
     assert result.boundaries >= 2 and engine.boundary_edges[:2] == [15, 19]
 
 
@@ -113,13 +119,13 @@ def test_gear_switch_and_gear_write_restart():
     # Each update takes the gear seen one edge before it. The count reaches 2 at edge 13, so the updates
     # at 12 to 14 are full steps and those at 15 to 17 half steps. The write at 16 restarts the count,
     # which the updates at 18 and 19 see, and the update at 20 is slow again.
-    assert [used(engine, w, LEVEL) for w in range(13, 22)] == [33, 34, 35, 35, 36, 36, 37, 38, 39]
+    assert [used(engine, w, LEVEL) for w in range(13, 22)] == [129, 130, 131, 131, 132, 132, 133, 134, 135]
     assert got[(13, ADDR["ADAPT_STATUS"])] & 2 == 0
     assert got[(14, ADDR["ADAPT_STATUS"])] & 2 == 2
     assert got[(17, ADDR["ADAPT_STATUS"])] & 2 == 0
 
 
-@pytest.mark.parametrize("write_edge, levels", [(15, [36, 37, 37]), (14, [36, 36, 36])])
+@pytest.mark.parametrize("write_edge, levels", [(15, [132, 133, 133]), (14, [132, 132, 132])])
 def test_gear_fields_are_taken_one_edge_before_the_update(write_edge, levels):
     # MU 0 until the write, MU 8 after it. The update of word 5 is at edge 16 and takes its step at edge 15,
     # so a write at 15 still gives it a full step, while a write at 14 already gives it 1/256.
@@ -128,25 +134,25 @@ def test_gear_fields_are_taken_one_edge_before_the_update(write_edge, levels):
     assert [used(engine, w, LEVEL) for w in (16, 17, 18)] == levels
 
 
-@pytest.mark.parametrize("restart, level", [(False, 35), (True, 36)])
+@pytest.mark.parametrize("restart, level", [(False, 131), (True, 132)])
 def test_fast_boundary_acts_from_the_second_update_after_it(restart, level):
     # U 2 and FAST_SETS 1: the boundary at edge 13 ends the fast gear, but the update at 14 takes the gear
-    # seen at 13 and is still a full step (35). The update at 15 is a quarter step (35.25), and the boundary
-    # there gives L 35 from word 16. A gear write at 13 restarts the count over that boundary, so the update
-    # at 15 is a full step too and L is 36 from word 16.
+    # seen at 13 and is still a full step (131). The update at 15 is a quarter step (131.25), and the
+    # boundary there gives L 131 from word 16. A gear write at 13 restarts the count over that boundary, so
+    # the update at 15 is a full step too and L is 132 from word 16.
     writes = {13: (ADDR["ADAPT_GEAR"], adapt.gear_word(0, 2, 1))} if restart else {}
     engine, _, _ = run(writes=writes, gear=(0, 2, 1), u_log2=1)
     assert engine.boundary_edges[:3] == [13, 15, 17]
-    assert used(engine, 14, LEVEL) == 34
+    assert used(engine, 14, LEVEL) == 130
     assert used(engine, 16, LEVEL) == level
 
 
 def test_commit_wins_over_an_update_of_the_same_coefficient():
-    writes = {13: (ADDR["LEVEL"], 50), 14: (ADDR["COMMIT"], 1)}
+    writes = {13: (ADDR["LEVEL"], 200), 14: (ADDR["COMMIT"], 1)}
     engine, _, _ = run(writes=writes)
-    assert used(engine, 14, LEVEL) == 34
-    assert used(engine, 15, LEVEL) == 50 and used(engine, 15, 3) == -3 and used(engine, 15, H1) == 3
-    assert used(engine, 16, LEVEL) == 51
+    assert used(engine, 14, LEVEL) == 130
+    assert used(engine, 15, LEVEL) == 200 and used(engine, 15, 3) == -2 and used(engine, 15, H1) == 3
+    assert used(engine, 16, LEVEL) == 201
 
 
 def test_commit_while_frozen_and_tap_written_twice():
@@ -157,13 +163,13 @@ def test_commit_while_frozen_and_tap_written_twice():
 
 
 def test_coefficient_reset_wins_over_commit_and_restarts_the_gear():
-    writes = {13: (ADDR["LEVEL"], 50), 14: (ADDR["COMMIT"], 3)}
+    writes = {13: (ADDR["LEVEL"], 200), 14: (ADDR["COMMIT"], 3)}
     engine, _, got = run(writes=writes, gear=(0, 1, 1), reads=[(15, ADDR["ADAPT_STATUS"])])
-    assert used(engine, 15, LEVEL) == 32 and used(engine, 15, 3) == 0
-    # the update at 15 takes the slow gear seen at 14 (32.5), and the one at 16 the fast gear after the
-    # reset (33.5)
-    assert used(engine, 16, LEVEL) == 32
-    assert used(engine, 17, LEVEL) == 33
+    assert used(engine, 15, LEVEL) == 128 and used(engine, 15, 3) == 0
+    # the update at 15 takes the slow gear seen at 14 (128.5), and the one at 16 the fast gear after the
+    # reset (129.5)
+    assert used(engine, 16, LEVEL) == 128
+    assert used(engine, 17, LEVEL) == 129
     assert got[(15, ADDR["ADAPT_STATUS"])] & 2 == 0
 
 
@@ -171,28 +177,28 @@ def test_freeze_and_invalid_words_are_not_adaptation_words():
     valid = np.ones(40, dtype=bool)
     valid[3] = False
     engine, result, _ = run(freeze=[(2, 1), (3, 0)], valid=valid)
-    # words 2 (frozen) and 3 (invalid) give no update, so L reaches 33 + 10 at word 24 instead of word 22
-    assert [used(engine, w, LEVEL) for w in (13, 14, 15, 16)] == [33, 33, 33, 34]
+    # words 2 (frozen) and 3 (invalid) give no update
+    assert [used(engine, w, LEVEL) for w in (13, 14, 15, 16)] == [129, 129, 129, 130]
     assert result.updates == 39 - 2
 
 
 def test_windows_with_period_above_window():
-    # W 1, P 2: words 0 and 1 of every 4. Word 0 has x 20 (e = 8), word 1 x 10 (y 20, e = -12).
+    # W 1, P 2: words 0 and 1 of every 4. Word 0 has x 20 (e = 32), word 1 x 10 (y 20, z 80, e = -48).
     adc_words = 20
-    writes = {0: (ADDR["MON_CTRL"], adapt.mon_word(1, 1, 2)), 1: (ADDR["MSE_THR"], 207),
+    writes = {0: (ADDR["MON_CTRL"], adapt.mon_word(1, 1, 2)), 1: (ADDR["MSE_THR"], 3327),
               2: (ADDR["IRQ_ENABLE"], adapt.IRQ_MSE)}
     reads = [(13, ADDR["MSE"]), (14, ADDR["MSE"]), (14 + 1, ADDR["MON_STATUS"]), (18, ADDR["MON_STATUS"])]
     stim = adapt.Stimulus(LANES, POST, 0, np.full((adc_words, LANES), 20, dtype=np.int64),
-                          np.ones(adc_words, dtype=bool), adapt.set_to_coefs(model.reset_taps(POST), 32, 0), 0,
+                          np.ones(adc_words, dtype=bool), adapt.set_to_coefs(model.reset_taps(POST), 128, 0), 0,
                           writes, reads, [])
     stim.adc[1::4] = 10
     result = adapt.Engine(stim).run()
     got = {(e, a): d for e, a, d in result.reads}
     assert got[(13, ADDR["MSE"])] == 0
-    assert got[(14, ADDR["MSE"])] == 64 + 144
+    assert got[(14, ADDR["MSE"])] == 1024 + 2304
     assert got[(15, ADDR["MON_STATUS"])] == 1 and got[(18, ADDR["MON_STATUS"])] == 2
     assert [w[0] for w in result.windows[:3]] == [1, 5, 9]
-    # 208 > 207: IRQ_STATUS.MSE at edge 14, irq after edge 15
+    # 3328 > 3327: IRQ_STATUS.MSE at edge 14, irq after edge 15
     assert result.irq[14] == 0 and result.irq[15] == 1
 
 
@@ -205,23 +211,23 @@ def test_monitor_enable_falling_inside_a_window():
     assert got[(19, ADDR["MON_STATUS"])] == 0 and got[(20, ADDR["MON_STATUS"])] == 1
 
 
-def test_error_saturates_at_255_before_the_square():
+def test_error_saturates_at_1023_before_the_square():
     writes = {0: (ADDR["MON_CTRL"], adapt.mon_word(1, 0, 0))}
     words = np.full((4, LANES), -64, dtype=np.int64)
-    # main tap alone: y = (127 * -64 + 16) >>> 5 = -254, and with L = 0 the error is y itself
-    set0 = adapt.set_to_coefs([0, 0, 127, 0, 0, 0, 0, 0], 0, 0)
+    # main tap alone: y = (511 * -64 + 64) >>> 7 = -255, and with L = 0 the error is z = 4y itself
+    set0 = adapt.set_to_coefs([0, 0, 511, 0, 0, 0, 0, 0], 0, 0)
     stim = adapt.Stimulus(LANES, POST, 0, words, np.ones(4, dtype=bool), set0, 0, writes, [], [])
-    assert adapt.Engine(stim).run().windows[0][1] == 254 * 254
-    # c(-1) as well: the sum saturates y at -256 and |e| at 255
-    stim.set0 = adapt.set_to_coefs([0, 127, 127, 0, 0, 0, 0, 0], 0, 0)
-    assert adapt.Engine(stim).run().windows[0][1] == 255 * 255
+    assert adapt.Engine(stim).run().windows[0][1] == 1020 * 1020
+    # c(-1) as well: the sum saturates y at -256, z is -1024 and |e| saturates at 1023
+    stim.set0 = adapt.set_to_coefs([0, 511, 511, 0, 0, 0, 0, 0], 0, 0)
+    assert adapt.Engine(stim).run().windows[0][1] == 1023 * 1023
 
 
 def test_settle_count_restarts_on_a_move_of_two():
     writes = {2: (ADDR["SETTLE_CTRL"], 1), 3: (ADDR["IRQ_ENABLE"], adapt.IRQ_SETTLED)}
     reads = [(14, ADDR["ADAPT_STATUS"]), (15, ADDR["ADAPT_STATUS"]), (16, ADDR["ADAPT_STATUS"])]
     _, result, got = run(writes=writes, reads=reads)
-    # L 33 at edge 12 is within 1 of 32 (count 1, flag at 13), 34 at 13 is not (restart at 14)
+    # L 129 at edge 12 is within 1 of 128 (count 1, flag at 13), 130 at 13 is not (restart at 14)
     assert got[(14, ADDR["ADAPT_STATUS"])] & 4 == 4
     assert got[(15, ADDR["ADAPT_STATUS"])] & 4 == 0
     assert got[(16, ADDR["ADAPT_STATUS"])] & 4 == 4
@@ -230,10 +236,10 @@ def test_settle_count_restarts_on_a_move_of_two():
 
 
 def test_settle_with_still_coefficients_and_commit_restart():
-    writes = {2: (ADDR["SETTLE_CTRL"], 3), 18: (ADDR["LEVEL"], 32), 20: (ADDR["COMMIT"], 1)}
+    writes = {2: (ADDR["SETTLE_CTRL"], 3), 18: (ADDR["LEVEL"], 128), 20: (ADDR["COMMIT"], 1)}
     reads = [(15, ADDR["ADAPT_STATUS"]), (16, ADDR["ADAPT_STATUS"]), (21, ADDR["ADAPT_STATUS"]),
              (22, ADDR["ADAPT_STATUS"]), (24, ADDR["ADAPT_STATUS"]), (25, ADDR["ADAPT_STATUS"])]
-    # MU 15 moves an integrator by 1/32768 LSB, so no coefficient moves
+    # MU 15 moves L by 1/32768 LSB and the taps by 20/2^20, so no coefficient moves
     _, _, got = run(writes=writes, reads=reads, gear=(15, 15, 2048))
     status = {e: d & 4 for (e, _), d in got.items()}
     # counts 1, 2, 3 at edges 13, 14, 15; the commit at 20 restarts at 21; counts 1, 2, 3 at 22, 23, 24
@@ -241,7 +247,7 @@ def test_settle_with_still_coefficients_and_commit_restart():
 
 
 def test_commit_with_nothing_written_changes_nothing():
-    writes = {2: (ADDR["SETTLE_CTRL"], 3), 8: (ADDR["LEVEL"], 40), 10: (ADDR["COMMIT"], 1),
+    writes = {2: (ADDR["SETTLE_CTRL"], 3), 8: (ADDR["LEVEL"], 160), 10: (ADDR["COMMIT"], 1),
               20: (ADDR["COMMIT"], 1)}
     reads = [(16, ADDR["ADAPT_STATUS"]), (17, ADDR["ADAPT_STATUS"]), (21, ADDR["ADAPT_STATUS"]),
              (22, ADDR["ADAPT_STATUS"]), (30, ADDR["ADAPT_STATUS"])]
@@ -250,30 +256,30 @@ def test_commit_with_nothing_written_changes_nothing():
     # the commit at 10 restarts the settle count at 11, the boundaries at 12 to 14 count 1 to 3 at 13 to 15;
     # the commit at 20 has nothing to load, so the flag stays set
     assert status == {16: 4, 17: 4, 21: 4, 22: 4, 30: 4}
-    assert used(engine, 10, LEVEL) == 32 and all(used(engine, w, LEVEL) == 40 for w in range(11, 30))
+    assert used(engine, 10, LEVEL) == 128 and all(used(engine, w, LEVEL) == 160 for w in range(11, 30))
 
 
 @pytest.mark.parametrize("before, written, first_set", [(0xFFFFFFFF, 0, 14), (0, 0xFFFFFFFF, 13)])
 def test_mse_threshold_is_taken_at_the_load_edge(before, written, first_set):
-    # W 0: every valid word is a window of one sample with e = 8, so MSE is 64. The window of word 0 loads at
+    # W 0: every valid word is a window of one sample with e = 32, so MSE is 1024. The window of word 0 loads at
     # edge 12 and compares with the threshold seen there, which a write at edge 12 does not change yet.
     words = 30
     writes = {0: (ADDR["MON_CTRL"], adapt.mon_word(1, 0, 0)), 2: (ADDR["MSE_THR"], before),
               4: (ADDR["IRQ_ENABLE"], adapt.IRQ_MSE), 12: (ADDR["MSE_THR"], written)}
     reads = [(first_set, ADDR["IRQ_STATUS"]), (first_set + 2, ADDR["IRQ_STATUS"])]
     stim = adapt.Stimulus(LANES, POST, 0, np.full((words, LANES), 20, dtype=np.int64), np.ones(words, dtype=bool),
-                          adapt.set_to_coefs(model.reset_taps(POST), 32, 0), 0, writes, reads, [])
+                          adapt.set_to_coefs(model.reset_taps(POST), 128, 0), 0, writes, reads, [])
     result = adapt.Engine(stim).run()
     got = {(e, a): d for e, a, d in result.reads}
-    assert result.windows[0][:3] == (0, 64, 12)
+    assert result.windows[0][:3] == (0, 1024, 12)
     assert got[(first_set, ADDR["IRQ_STATUS"])] == 0
     assert got[(first_set + 2, ADDR["IRQ_STATUS"])] == adapt.IRQ_MSE
     assert result.irq.index(1) == first_set + 1
 
 
 def test_irq_is_registered_after_enable():
-    writes = {2: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(5, -5)), 30: (ADDR["IRQ_ENABLE"], adapt.IRQ_LIMIT),
-              40: (ADDR["IRQ_ENABLE"], 0)}
+    writes = {2: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(5, -5, H1)), 3: (ADDR["COMMIT"], 1),
+              30: (ADDR["IRQ_ENABLE"], adapt.IRQ_LIMIT), 40: (ADDR["IRQ_ENABLE"], 0)}
     _, result, _ = run(writes=writes)
     # the enable written at edge 30 is held after 30, so irq rises after edge 31 and falls after edge 41
     assert result.irq[30] == 0 and result.irq[31] == 1 and result.irq[40] == 1 and result.irq[41] == 0
@@ -287,7 +293,10 @@ def test_mlsd_words_of_switches():
 
 def test_shared_constants_follow_the_include_files():
     assert (adapt.MU_FAST_RESET, adapt.MU_SLOW_RESET, adapt.FAST_SETS_RESET) == (4, 8, 2048)
-    assert (adapt.FRAC, adapt.LAT_UPDATE, adapt.LAT_MSE, adapt.LAT_DISAGREE) == (15, 11, 12, 44)
+    assert (adapt.FRAC, adapt.LAT_UPDATE, adapt.LAT_MSE, adapt.LAT_DISAGREE) == (20, 11, 12, 44)
+    assert (model.TAP_ONE, model.RESET_LEVEL, model.Y_SHIFT, adapt.ERR_SAT) == (256, 128, 7, 1023)
+    assert [adapt.limit_reset(c) for c in (0, LEVEL, H1)] == [0x01FF0200, 0x03FF0000, 0x007F0080]
+    assert [adapt.limit_pair(c, adapt.limit_reset(c)) for c in (0, LEVEL, H1)] == [(-512, 511), (0, 1023), (-128, 127)]
     assert (ADDR["LIMIT0"], ADDR["MON_STATUS"]) == (0x0C0, 0x08C)
 
 
@@ -323,3 +332,82 @@ def test_case_writer_refuses_accesses_one_edge_apart():
                      np.full((words, LANES), 2, dtype=np.int64), 0, access)
     with pytest.raises(AssertionError, match="edges 0 and 1"):
         case.header()
+
+
+@pytest.mark.parametrize("phase", [0, 1, 14, 15])
+def test_regressors_take_the_neighbouring_words(phase):
+    # distinct samples on every lane of words 4 to 6, so each tap's sum names the sample it used
+    adc = np.zeros((8, LANES), dtype=np.int64)
+    adc[4:7] = (np.arange(3 * LANES).reshape(3, LANES) % 61) - 30
+    stim = adapt.Stimulus(LANES, POST, 0, adc, np.ones(8, dtype=bool), adapt.reset_coefs(), 0, {}, [], [])
+    engine = adapt.Engine(stim)
+    info, _ = engine.sampled(5, phase, adapt.reset_coefs(), 0)
+    flat = adc.reshape(-1)
+    k = 5 * LANES + phase
+    se = info["counts"][LEVEL] // int(model.AMPLITUDE[info["dec"][0]])
+    assert se in (-1, 1)
+    for j in range(-model.PRE, POST + 1):
+        if j != 0:
+            assert info["counts"][j + model.PRE] == -se * flat[k - j], j
+
+
+def limit_run(writes, reads):
+    """A run with the adaptation disabled, so that only commits move the set."""
+    return run(writes={0: (ADDR["ADAPT_CTRL"], adapt.ctrl_word(0, 0)), **writes}, reads=reads)
+
+
+def test_limit_write_below_the_live_value_waits_for_the_commit():
+    # L at 160 from a commit at edge 6; an upper limit of 140 written at edge 20 reads back only after the
+    # commit at edge 30, which clamps L to 140 and flags it at edge 31
+    writes = {4: (ADDR["LEVEL"], 160), 6: (ADDR["COMMIT"], 1), 8: (ADDR["IRQ_ENABLE"], adapt.IRQ_LIMIT),
+              20: (ADDR["LIMIT0"] + 4 * LEVEL, adapt.limit_word(0, 140, LEVEL)), 30: (ADDR["COMMIT"], 1)}
+    reads = [(22, ADDR["LIMIT0"] + 4 * LEVEL), (30, ADDR["LIMIT0"] + 4 * LEVEL), (31, ADDR["LIMIT_FLAGS"]),
+             (32, ADDR["LIMIT_FLAGS"]), (33, ADDR["LIMIT0"] + 4 * LEVEL), (34, ADDR["LEVEL"])]
+    engine, result, got = limit_run(writes, reads)
+    assert all(used(engine, w, LEVEL) == 160 for w in range(7, 31))
+    assert all(used(engine, w, LEVEL) == 140 for w in range(31, 40))
+    assert got[(22, ADDR["LIMIT0"] + 4 * LEVEL)] == adapt.limit_reset(LEVEL)
+    assert got[(30, ADDR["LIMIT0"] + 4 * LEVEL)] == adapt.limit_reset(LEVEL)
+    assert got[(33, ADDR["LIMIT0"] + 4 * LEVEL)] == adapt.limit_word(0, 140, LEVEL)
+    assert got[(31, ADDR["LIMIT_FLAGS"])] == 0 and got[(32, ADDR["LIMIT_FLAGS"])] == 1 << LEVEL
+    assert got[(34, ADDR["LEVEL"])] == 140
+    assert result.irq[31] == 0 and result.irq[32] == 1
+    # the integrator restarts at 140 with a zero fraction
+    assert engine.integ[LEVEL] >> adapt.FRAC == 140
+
+
+def test_limit_write_alone_is_something_to_commit():
+    writes = {20: (ADDR["LIMIT0"] + 4 * 3, adapt.limit_word(4, 9)), 30: (ADDR["COMMIT"], 1)}
+    engine, _, got = limit_run(writes, [(32, ADDR["LIMIT_FLAGS"])])
+    assert used(engine, 30, 3) == 0 and used(engine, 31, 3) == 4
+    assert got[(32, ADDR["LIMIT_FLAGS"])] == 1 << 3
+
+
+def test_commit_beyond_a_limit_is_clamped_and_flagged():
+    # c(-1) committed at 300 against an upper limit of 200, h1 at -100 against its reset limits (in range),
+    # the main tap at 400 (not adapted, never clamped)
+    writes = {2: (ADDR["LIMIT0"] + 4 * 1, adapt.limit_word(-200, 200)), 4: (ADDR["COMMIT"], 1),
+              10: (ADDR["TAP0"] + 4 * 1, 300), 12: (ADDR["H1"], -100 & 0xFF), 14: (ADDR["TAP0"] + 4 * 2, 400),
+              16: (ADDR["COMMIT"], 1)}
+    reads = [(18, ADDR["LIMIT_FLAGS"]), (18 + 2, ADDR["TAP0"] + 4)]
+    engine, _, got = limit_run(writes, reads)
+    assert used(engine, 17, 1) == 200 and used(engine, 17, H1) == -100 and used(engine, 17, model.PRE) == 400
+    assert got[(18, ADDR["LIMIT_FLAGS"])] == 1 << 1
+    assert got[(20, ADDR["TAP0"] + 4)] == 200
+
+
+def test_coefficient_reset_loads_written_limits_and_clamps():
+    writes = {10: (ADDR["LIMIT0"] + 4 * LEVEL, adapt.limit_word(150, 300, LEVEL)), 12: (ADDR["COMMIT"], 2)}
+    engine, _, got = limit_run(writes, [(14, ADDR["LIMIT_FLAGS"])])
+    # the reset value 128 lies below the new lower limit
+    assert used(engine, 13, LEVEL) == 150
+    assert got[(14, ADDR["LIMIT_FLAGS"])] == 1 << LEVEL
+
+
+def test_commit_clamps_a_boundary_value_of_the_same_edge():
+    # U 1: the update at edge 16 is a boundary and L is 133 from it; a commit of a lower upper limit of
+    # 131 at 16 clamps that value
+    writes = {10: (ADDR["LIMIT0"] + 4 * LEVEL, adapt.limit_word(0, 131, LEVEL)), 16: (ADDR["COMMIT"], 1)}
+    engine, _, got = run(writes=writes, reads=[(18, ADDR["LIMIT_FLAGS"])])
+    assert used(engine, 16, LEVEL) == 132 and used(engine, 17, LEVEL) == 131
+    assert got[(18, ADDR["LIMIT_FLAGS"])] & (1 << LEVEL)

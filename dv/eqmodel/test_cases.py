@@ -19,10 +19,12 @@ def test_channel_file_holds_the_generated_channels():
         assert (chan.front.pulse_pre, chan.front.noise_mul, chan.front.xtalk_offset) == \
             (front.pulse_pre, front.noise_mul, front.xtalk_offset)
         assert chan.partner == partners[chan.name]
-        for solution in chan.solutions:
+        for held in chan.solutions:
+            solution = gen_cases.solution(chan, held.post, held.kind)
             assert solution.taps[model.PRE] == model.TAP_ONE
             assert len(solution.taps) == solution.post + 3
-        assert chan.solution(5, "half").h1 == 64
+            assert abs(solution.level - model.LEVEL_ONE * solution.level_float) <= 0.5
+        assert gen_cases.solution(chan, 5, "half").h1 == 64
 
 
 def test_outer_level_near_three_quarters_of_full_scale():

@@ -4,10 +4,10 @@ from . import model, reference
 
 
 def random_windows(rng, count, steps):
-    level = rng.integers(0, 70, count)
+    level = rng.integers(0, 280, count)
     post = model.postcursor(level, rng.integers(-128, 128, count))
     a = rng.integers(0, 4, (count, steps + 1)) * 2 - 3
-    y = level[:, None] * a[:, 1:] + post[:, None] * a[:, :-1] + rng.integers(-40, 41, (count, steps))
+    y = (level[:, None] * a[:, 1:] + post[:, None] * a[:, :-1]) // 4 + rng.integers(-40, 41, (count, steps))
     y = np.clip(y, -256, 255)
     y[:4] = rng.integers(-256, 256, (4, steps))
     level[4], post[4] = 0, 0
@@ -16,12 +16,12 @@ def random_windows(rng, count, steps):
 
 def test_windows_match_plain_viterbi():
     rng = np.random.default_rng(31)
-    for metric in (model.PROVISIONAL, model.Metric(31, 3), model.Metric(47, 4)):
+    for metric in (model.PROVISIONAL, model.Metric(31, 3), model.Metric(47, 4), model.Metric(rounded=False)):
         y, level, post = random_windows(rng, 60, metric.window)
         path, metrics = model.windows(y, level, post, metric)
         for n in range(len(y)):
             expected, best = reference.window_viterbi(y[n].tolist(), int(level[n]), int(post[n]), metric.diff_max,
-                                                      metric.shift)
+                                                      metric.shift, metric.rounded)
             assert path[n].tolist() == expected
             assert metrics[n].min() == best
 
@@ -81,6 +81,17 @@ def serial_viterbi(y, level, post, metric):
     return path[::-1]
 
 
+def test_target_rounds_half_up_to_whole_lsbs():
+    # (L, P, a, b) and the target in whole y LSBs: 26.25, 38.75, -38.75, 91.25, 0.5 and -0.5
+    cases = [(130, -25, 1, 1, 26), (130, -25, 1, -1, 39), (130, -25, -1, 1, -39), (130, -25, 3, 1, 91),
+             (2, 0, 1, 1, 1), (2, 0, -1, 1, 0)]
+    for level, post, a, b, target in cases:
+        q, p = (a + 3) // 2, (b + 3) // 2
+        for y in (target - 20, target, target + 9):
+            bm = model.branch_metrics(np.array([y]), np.array([level]), np.array([post]), model.SPEC)
+            assert bm[0, p, q] == (y - target) ** 2 >> 4
+
+
 def test_record_viterbi_of_one_window_is_the_window():
     rng = np.random.default_rng(34)
     y, level, post = random_windows(rng, 12, 32)
@@ -97,9 +108,9 @@ def test_record_viterbi_matches_serial_pass():
     a = rng.integers(0, 4, count + 1) * 2 - 3
     y = np.clip(32 * a[1:] + 16 * a[:-1] + rng.integers(-30, 31, count), -256, 255)
     metric = model.Metric(47, 3)
-    expected = serial_viterbi(y.tolist(), 32, 16, metric)
+    expected = serial_viterbi(y.tolist(), 129, 62, metric)
     for chunk in (7, 64, 333, count):
-        assert model.viterbi(y, np.full(count, 32), np.full(count, 16), metric, chunk).tolist() == expected
+        assert model.viterbi(y, np.full(count, 129), np.full(count, 62), metric, chunk).tolist() == expected
 
 
 def test_run_joins_the_units():
@@ -107,8 +118,8 @@ def test_run_joins_the_units():
     words, lanes = 6, 32
     adc = rng.integers(-64, 64, (words, lanes))
     valid = np.array([True, True, False, True, True, True])
-    schedule = model.Schedule.from_sets(words, [(0, [3, -5, 64, 20, -3, 1, 0, 2], 30, 40),
-                                                (3, [0, 2, 60, -10, 4, 0, 0, 0], 25, -20)])
+    schedule = model.Schedule.from_sets(words, [(0, [12, -21, 256, 81, -12, 3, 0, 9], 121, 40),
+                                                (3, [0, 7, 240, -41, 17, 0, 0, 0], 99, -20)])
     out = model.run(adc, valid, schedule, 12, lanes)
 
     # the stream is framed by zero-sample words of the first and last sets
