@@ -4,23 +4,35 @@ module beq_ffe #(
     parameter integer FFE_POST = 5,
     parameter integer NTAPS    = FFE_POST + 3
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire [7*LANES-1:0] adc_data,
-    input  wire               adc_valid,
-    input  wire [8*NTAPS-1:0] coef_taps,
-    input  wire [        7:0] coef_level,
-    input  wire [        7:0] coef_h1,
-    output reg  [9*LANES-1:0] y_data,
-    output reg                y_valid,
-    output reg  [        7:0] y_level,
-    output reg  [        8:0] y_isi
+    clk,
+    rst_n,
+    adc_data,
+    adc_valid,
+    coef_taps,
+    coef_level,
+    coef_h1,
+    y_data,
+    y_valid,
+    y_level,
+    y_isi
 );
 
   // Not every shared constant is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "beq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BEQ_ADC_W*LANES-1:0] adc_data;
+  input wire adc_valid;
+  input wire [BEQ_COEF_W*NTAPS-1:0] coef_taps;
+  input wire [BEQ_LEVEL_W-1:0] coef_level;
+  input wire [BEQ_H1_W-1:0] coef_h1;
+  output reg [BEQ_Y_W*LANES-1:0] y_data;
+  output reg y_valid;
+  output reg [BEQ_LEVEL_W-1:0] y_level;
+  output reg [BEQ_ISI_W-1:0] y_isi;
 
   localparam integer TAPS_W = NTAPS * BEQ_COEF_W;
   localparam integer WORD_W = LANES * BEQ_ADC_W;
@@ -51,11 +63,11 @@ module beq_ffe #(
   endgenerate
 
   // INPUT REGISTER, EDGE N
-  reg [WORD_W-1:0] sample_q;
-  reg              valid_s0;
-  reg [TAPS_W-1:0] taps_s0;
-  reg [       7:0] level_s0;
-  reg [       7:0] h1_s0;
+  reg [     WORD_W-1:0] sample_q;
+  reg                   valid_s0;
+  reg [     TAPS_W-1:0] taps_s0;
+  reg [BEQ_LEVEL_W-1:0] level_s0;
+  reg [   BEQ_H1_W-1:0] h1_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,8 +92,8 @@ module beq_ffe #(
   reg         [      TAIL_W-1:0] tail_q;
   reg                            valid_s1;
   reg         [      TAPS_W-1:0] taps_s1;
-  reg         [             7:0] level_s1;
-  reg         [             8:0] isi_s1;
+  reg         [ BEQ_LEVEL_W-1:0] level_s1;
+  reg         [   BEQ_ISI_W-1:0] isi_s1;
 
   wire signed [PRODUCT_H1_W-1:0] level_h1 = $signed({1'b0, level_s0}) * $signed(h1_s0);
 

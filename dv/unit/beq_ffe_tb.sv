@@ -8,7 +8,16 @@ module beq_ffe_tb;
   localparam int PRE = 2;
   localparam int LATENCY = 5;  // word sampled at edge n, y at edge n + 5
   localparam int RING = 16;
-  localparam int LEVEL_RESET = 32;
+
+  // FORMATS
+  localparam int X_W = 7;  // ADC sample
+  localparam int TAP_W = 10;  // tap, 256 = 1.0
+  localparam int MAIN_RESET = 256;
+  localparam int LEVEL_W = 10;  // L in quarter y LSBs
+  localparam int LEVEL_RESET = 128;
+  localparam int H1_W = 8;  // h1, 128 = 1.0
+  localparam int ISI_W = 11;  // P in quarter y LSBs
+  localparam int Y_W = 9;
 
   // SET KINDS
   localparam int SET_HOLD = 0;  // the previous word's set
@@ -18,15 +27,15 @@ module beq_ffe_tb;
 
   logic               clk = 1'b0;
   logic               rst_n;
-  logic [7*LANES-1:0] adc_data;
-  logic               adc_valid;
-  logic [8*NTAPS-1:0] coef_taps;
-  logic [        7:0] coef_level;
-  logic [        7:0] coef_h1;
-  wire  [9*LANES-1:0] y_data;
-  wire                y_valid;
-  wire  [        7:0] y_level;
-  wire  [        8:0] y_isi;
+  logic [  X_W*LANES-1:0] adc_data;
+  logic                   adc_valid;
+  logic [TAP_W*NTAPS-1:0] coef_taps;
+  logic [    LEVEL_W-1:0] coef_level;
+  logic [       H1_W-1:0] coef_h1;
+  wire  [  Y_W*LANES-1:0] y_data;
+  wire                    y_valid;
+  wire  [    LEVEL_W-1:0] y_level;
+  wire  [      ISI_W-1:0] y_isi;
 
   always #1 clk = ~clk;
 
@@ -102,7 +111,7 @@ module beq_ffe_tb;
     for (int lane = 0; lane < LANES; lane++) begin
       sum = 0;
       for (int j = -PRE; j <= FFE_POST; j++) sum += middle.taps[j+PRE] * sample_at(lane - j);
-      shifted = (sum + 16) >>> 5;
+      shifted = (sum + 64) >>> 7;
       if (shifted > 255) begin
         result.y[lane] = 255;
         saturated_high++;
@@ -121,7 +130,7 @@ module beq_ffe_tb;
     word_t word;
     word.valid = 1'b0;
     for (int lane = 0; lane < LANES; lane++) word.x[lane] = 0;
-    for (int tap = 0; tap < NTAPS; tap++) word.taps[tap] = (tap == PRE) ? 64 : 0;
+    for (int tap = 0; tap < NTAPS; tap++) word.taps[tap] = (tap == PRE) ? MAIN_RESET : 0;
     word.level = LEVEL_RESET;
     word.h1 = 0;
     return word;
@@ -143,19 +152,22 @@ module beq_ffe_tb;
       SET_HOLD: ;
       SET_SMALL: begin
         for (int tap = 0; tap < NTAPS; tap++)
-        driven.taps[tap] = (tap == PRE) ? 40 + int'($urandom_range(60, 0)) :
-            int'($urandom_range(40, 0)) - 20;
+        driven.taps[tap] = (tap == PRE) ? 160 + int'($urandom_range(240, 0)) :
+            int'($urandom_range(160, 0)) - 80;
       end
       SET_RANDOM: begin
-        for (int tap = 0; tap < NTAPS; tap++) driven.taps[tap] = int'($urandom_range(255, 0)) - 128;
+        for (int tap = 0; tap < NTAPS; tap++) driven.taps[tap] = int'($urandom_range(1023, 0)) - 512;
       end
       default: begin
-        end_value = $urandom_range(1, 0) ? 127 : -128;
+        end_value = $urandom_range(1, 0) ? 511 : -512;
         for (int tap = 0; tap < NTAPS; tap++) driven.taps[tap] = end_value;
       end
     endcase
-    if (kind != SET_HOLD) begin
-      driven.level = $urandom_range(255, 0);
+    if (kind == SET_EXTREME) begin
+      driven.level = $urandom_range(1, 0) ? 1023 : 0;
+      driven.h1 = $urandom_range(1, 0) ? 127 : -128;
+    end else if (kind != SET_HOLD) begin
+      driven.level = $urandom_range(1023, 0);
       driven.h1 = int'($urandom_range(255, 0)) - 128;
     end
   endtask
@@ -169,12 +181,12 @@ module beq_ffe_tb;
       int x;
       if (extreme) x = $urandom_range(1, 0) ? 63 : -64;
       else x = int'($urandom_range(127, 0)) - 64;
-      adc_data[7*lane+:7] = x[6:0];
+      adc_data[X_W*lane+:X_W] = x[X_W-1:0];
       driven.x[lane] = valid ? x : 0;
     end
-    for (int tap = 0; tap < NTAPS; tap++) coef_taps[8*tap+:8] = driven.taps[tap][7:0];
-    coef_level = driven.level[7:0];
-    coef_h1 = driven.h1[7:0];
+    for (int tap = 0; tap < NTAPS; tap++) coef_taps[TAP_W*tap+:TAP_W] = driven.taps[tap][TAP_W-1:0];
+    coef_level = driven.level[LEVEL_W-1:0];
+    coef_h1 = driven.h1[H1_W-1:0];
     adc_valid = valid;
   endtask
 
@@ -188,18 +200,19 @@ module beq_ffe_tb;
     broken = (cycle > broken_from) && (cycle <= broken_to);
     if (broken) begin
       if (y_valid !== 1'b0) fail("valid high for a word cut by reset");
-      if (y_level !== 8'(LEVEL_RESET) || y_isi !== 9'd0) fail("set not at reset value after reset");
+      if (y_level !== LEVEL_W'(LEVEL_RESET) || y_isi !== ISI_W'(0))
+        fail("set not at reset value after reset");
       return;
     end
     if (y_valid !== result.valid) fail($sformatf("valid %b, expected %b", y_valid, result.valid));
-    if (y_level !== result.level[7:0])
+    if (y_level !== result.level[LEVEL_W-1:0])
       fail($sformatf("level %0d, expected %0d", y_level, result.level));
-    if (y_isi !== result.isi[8:0])
+    if (y_isi !== result.isi[ISI_W-1:0])
       fail($sformatf("isi %0d, expected %0d", $signed(y_isi), result.isi));
     for (int lane = 0; lane < LANES; lane++) begin
-      if (y_data[9*lane+:9] !== result.y[lane][8:0])
+      if (y_data[Y_W*lane+:Y_W] !== result.y[lane][Y_W-1:0])
         fail($sformatf(
-             "lane %0d y %0d, expected %0d", lane, $signed(y_data[9*lane+:9]), result.y[lane]));
+             "lane %0d y %0d, expected %0d", lane, $signed(y_data[Y_W*lane+:Y_W]), result.y[lane]));
     end
     checked++;
     if (!result.valid) checked_invalid++;
