@@ -2,24 +2,24 @@
 module beq_dfe #(
     parameter integer LANES = 112
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire [     9*LANES-1:0] y_data,
-    input  wire                    y_valid,
-    input  wire [             7:0] y_level,
-    input  wire [             8:0] y_isi,
-    input  wire [             6:0] dac_code,
-    input  wire                    thr_enable,
-    output reg  [     2*LANES-1:0] dfe_dec,
-    output reg  [       LANES-1:0] dfe_err,
-    output reg  [       LANES-1:0] dfe_esign,
-    output reg                     dfe_valid,
-    output reg  [             3:0] dfe_phase,
-    output reg  [             1:0] dfe_prior,
-    output reg  [9*(LANES/16)-1:0] dfe_sample_y,
-    output reg  [             7:0] dfe_level,
-    output reg  [             8:0] dfe_isi,
-    output wire                    thr_gate
+    clk,
+    rst_n,
+    y_data,
+    y_valid,
+    y_level,
+    y_isi,
+    dac_code,
+    thr_enable,
+    dfe_dec,
+    dfe_err,
+    dfe_esign,
+    dfe_valid,
+    dfe_phase,
+    dfe_prior,
+    dfe_sample_y,
+    dfe_level,
+    dfe_isi,
+    thr_gate
 );
 
   // Not every shared constant is used here.
@@ -32,13 +32,37 @@ module beq_dfe #(
   localparam integer SLICES = LEVELS - 1;  // data thresholds for each previous level
   localparam integer Y_ALL_W = LANES * BEQ_Y_W;
   localparam integer PRODUCTS_W = LEVELS * BEQ_Z_W;
-  localparam integer THRESHOLDS_W = LEVELS * SLICES * BEQ_Z_W;
   localparam integer PREFIX_LEVELS = $clog2(LANES);
   localparam integer PREFIX_SPLIT = PREFIX_LEVELS / 2;
   localparam integer SAMPLES = LANES / BEQ_SAMPLE_STRIDE;
   localparam integer GROUP_W = BEQ_SAMPLE_STRIDE * BEQ_Y_W;
   localparam integer UNIT_PRODUCT = 2;  // level index of amplitude +1
   localparam [31:0] PREFIX_REGS = (32'd1 << (PREFIX_LEVELS - 1)) | (32'd1 << (PREFIX_SPLIT - 1));
+  localparam integer BOUND_W = BEQ_Y_W + 1;
+  localparam integer CEILING_W = BEQ_Z_W - BEQ_LEVEL_FRAC;
+  localparam [BEQ_Z_W-1:0] CEILING_ADD = (1 << BEQ_LEVEL_FRAC) - 1;
+  localparam signed [CEILING_W-1:0] BOUND_HIGH = 1 << (BEQ_Y_W - 1);
+  localparam signed [CEILING_W-1:0] BOUND_LOW = -(1 << (BEQ_Y_W - 1));
+  localparam integer THRESHOLDS_W = LEVELS * SLICES * BOUND_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BEQ_Y_W*LANES-1:0] y_data;
+  input wire y_valid;
+  input wire [BEQ_LEVEL_W-1:0] y_level;
+  input wire [BEQ_ISI_W-1:0] y_isi;
+  input wire [BEQ_CODE_W-1:0] dac_code;
+  input wire thr_enable;
+  output reg [BEQ_DEC_W*LANES-1:0] dfe_dec;
+  output reg [LANES-1:0] dfe_err;
+  output reg [LANES-1:0] dfe_esign;
+  output reg dfe_valid;
+  output reg [BEQ_PHASE_W-1:0] dfe_phase;
+  output reg [BEQ_DEC_W-1:0] dfe_prior;
+  output reg [BEQ_Y_W*SAMPLES-1:0] dfe_sample_y;
+  output reg [BEQ_LEVEL_W-1:0] dfe_level;
+  output reg [BEQ_ISI_W-1:0] dfe_isi;
+  output wire thr_gate;
 
   // BUILD OPTION CHECK
   generate
@@ -50,6 +74,8 @@ module beq_dfe #(
   // WORD CONSTANTS
   // Every product of L or P with an amplitude, and the 12 thresholds
   // P*a(k-1) + (2j-2)*L, are formed once a word from the set it carries.
+  // The slicer input is 4y, so each threshold t becomes the bound ceil(t/4)
+  // on y, clamped one past the y range where the compare no longer changes.
   wire signed [BEQ_Z_W-1:0] level_one = {{(BEQ_Z_W - BEQ_LEVEL_W) {1'b0}}, y_level};
   wire signed [BEQ_Z_W-1:0] level_two = level_one <<< 1;
   wire signed [BEQ_Z_W-1:0] level_three = level_one + level_two;
@@ -66,9 +92,17 @@ module beq_dfe #(
   generate
     for (previous = 0; previous < LEVELS; previous = previous + 1) begin : g_threshold
       wire signed [BEQ_Z_W-1:0] isi_term = isi_products[previous*BEQ_Z_W+:BEQ_Z_W];
-      assign thresholds[(previous*SLICES+0)*BEQ_Z_W+:BEQ_Z_W] = isi_term - level_two;
-      assign thresholds[(previous*SLICES+1)*BEQ_Z_W+:BEQ_Z_W] = isi_term;
-      assign thresholds[(previous*SLICES+2)*BEQ_Z_W+:BEQ_Z_W] = isi_term + level_two;
+      wire [SLICES*BEQ_Z_W-1:0] edges = {isi_term + level_two, isi_term, isi_term - level_two};
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_bound
+        // The shift drops the fraction, and the top bits are within range.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [BEQ_Z_W-1:0] raised = edges[slice*BEQ_Z_W+:BEQ_Z_W] + CEILING_ADD;
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire signed [CEILING_W-1:0] ceiling = raised[BEQ_Z_W-1:BEQ_LEVEL_FRAC];
+        assign thresholds[(previous*SLICES+slice)*BOUND_W+:BOUND_W] =
+            (ceiling > BOUND_HIGH) ? BOUND_HIGH[BOUND_W-1:0] :
+            (ceiling < BOUND_LOW) ? BOUND_LOW[BOUND_W-1:0] : ceiling[BOUND_W-1:0];
+      end
     end
   endgenerate
 
@@ -94,11 +128,11 @@ module beq_dfe #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_slice
       wire [BEQ_Y_W-1:0] y_lane = y_a[lane*BEQ_Y_W+:BEQ_Y_W];
-      wire signed [BEQ_Z_W-1:0] sample = {{(BEQ_Z_W - BEQ_Y_W) {y_lane[BEQ_Y_W-1]}}, y_lane};
+      wire signed [BOUND_W-1:0] sample = {{(BOUND_W - BEQ_Y_W) {y_lane[BEQ_Y_W-1]}}, y_lane};
       for (previous = 0; previous < LEVELS; previous = previous + 1) begin : g_previous
         wire [SLICES-1:0] above;
         for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_compare
-          wire signed [BEQ_Z_W-1:0] threshold = thresholds_a[(previous*SLICES+slice)*BEQ_Z_W+:BEQ_Z_W];
+          wire signed [BOUND_W-1:0] threshold = thresholds_a[(previous*SLICES+slice)*BOUND_W+:BOUND_W];
           assign above[slice] = sample >= threshold;
         end
         assign maps[lane*MAP_W+previous*BEQ_DEC_W+:BEQ_DEC_W] =
@@ -207,10 +241,14 @@ module beq_dfe #(
       wire        [BEQ_DEC_W-1:0] decision = prefix[lane*MAP_W+last_q*BEQ_DEC_W+:BEQ_DEC_W];
       wire        [BEQ_DEC_W-1:0] prior;
       wire        [  BEQ_Y_W-1:0] y_lane = y_c[lane*BEQ_Y_W+:BEQ_Y_W];
-      wire signed [  BEQ_Z_W-1:0] sample = {{(BEQ_Z_W - BEQ_Y_W) {y_lane[BEQ_Y_W-1]}}, y_lane};
+      wire signed [  BEQ_Z_W-1:0] sample;
       wire signed [  BEQ_Z_W-1:0] isi_term = isi_products_c[prior*BEQ_Z_W+:BEQ_Z_W];
       wire signed [  BEQ_Z_W-1:0] level_term = level_products_c[decision*BEQ_Z_W+:BEQ_Z_W];
       wire signed [  BEQ_Z_W-1:0] slicer_in = sample - isi_term;
+
+      assign sample = {
+        {(BEQ_Z_W - BEQ_Y_W - BEQ_LEVEL_FRAC) {y_lane[BEQ_Y_W-1]}}, y_lane, {BEQ_LEVEL_FRAC{1'b0}}
+      };
 
       if (lane == 0) begin : g_first
         assign prior = last_q;

@@ -9,29 +9,36 @@ module beq_dfe_tb;
   localparam int STRIDE = 16;  // one sampled lane in 16
   localparam int SAMPLES = LANES / STRIDE;
 
+  // FORMATS
+  localparam int Y_W = 9;
+  localparam int LEVEL_W = 10;  // L in quarter y LSBs
+  localparam int ISI_W = 11;  // P in quarter y LSBs
+  localparam int CODE_W = 7;
+  localparam int LEVEL_MAX = 1023;
+
   // Y KINDS
   localparam int KIND_UNIFORM = 0;  // every lane uniform over the 9-bit range
   localparam int KIND_EDGE = 1;  // every lane within one of a slicer or error edge
   localparam int KIND_MIXED = 2;  // lanes of both kinds
 
-  logic               clk = 1'b0;
-  logic               rst_n;
-  logic [9*LANES-1:0] y_data;
-  logic               y_valid;
-  logic [        7:0] y_level;
-  logic [        8:0] y_isi;
-  logic [        6:0] dac_code;
-  logic               thr_enable;
-  wire  [2*LANES-1:0] dfe_dec;
-  wire  [  LANES-1:0] dfe_err;
-  wire  [  LANES-1:0] dfe_esign;
-  wire                dfe_valid;
-  wire  [        3:0] dfe_phase;
-  wire  [        1:0] dfe_prior;
-  wire  [9*SAMPLES-1:0] dfe_sample_y;
-  wire  [        7:0] dfe_level;
-  wire  [        8:0] dfe_isi;
-  wire                thr_gate;
+  logic                   clk = 1'b0;
+  logic                   rst_n;
+  logic [  Y_W*LANES-1:0] y_data;
+  logic                   y_valid;
+  logic [    LEVEL_W-1:0] y_level;
+  logic [      ISI_W-1:0] y_isi;
+  logic [     CODE_W-1:0] dac_code;
+  logic                   thr_enable;
+  wire  [    2*LANES-1:0] dfe_dec;
+  wire  [      LANES-1:0] dfe_err;
+  wire  [      LANES-1:0] dfe_esign;
+  wire                    dfe_valid;
+  wire  [            3:0] dfe_phase;
+  wire  [            1:0] dfe_prior;
+  wire  [Y_W*SAMPLES-1:0] dfe_sample_y;
+  wire  [    LEVEL_W-1:0] dfe_level;
+  wire  [      ISI_W-1:0] dfe_isi;
+  wire                    thr_gate;
 
   always #1 clk = ~clk;
 
@@ -66,6 +73,9 @@ module beq_dfe_tb;
   int gate_on = 0;
   int gate_off = 0;
   int level_hits[4];
+  int exact_slice = 0;  // z on a data threshold
+  int exact_error = 0;  // e = 0
+  int exact_code = 0;  // z on the error-slicer threshold
   longint cycle = 0;
 
   task automatic fail(input string message);
@@ -74,7 +84,8 @@ module beq_dfe_tb;
   endtask
 
   // SERIAL REFERENCE
-  // The DFE recursion of the specification, one symbol after another. The
+  // The DFE recursion of the specification, one symbol after another, with L,
+  // P and the slicer input z = 4y - P*a(k-1) in quarters of a y LSB. The
   // slicer inputs are kept so that the error bits can be formed once the
   // threshold code of their output edge is known.
   int last_level = 0;
@@ -112,6 +123,11 @@ module beq_dfe_tb;
     return value;
   endfunction
 
+  // Nearest y, within one, that puts z at the wanted value.
+  function automatic int y_for(input int z, input int isi, input int prior);
+    return clamp_y(((z + isi * amplitude(prior)) >>> 2) + int'($urandom_range(2, 0)) - 1);
+  endfunction
+
   // WORD SOURCE
   bit last_valid = 1'b0;
 
@@ -142,26 +158,28 @@ module beq_dfe_tb;
         ))
           0: target = 2 * level * (int'($urandom_range(2, 0)) - 1);
           1: target = level * amplitude($urandom_range(3, 0));
-          2: target = 2 * code_value;
-          default: target = int'($urandom_range(1000, 0)) - 500;
+          2: target = 8 * code_value;
+          default: target = int'($urandom_range(4000, 0)) - 2000;
         endcase
-        y = clamp_y(target + isi * amplitude(last_level) + int'($urandom_range(2, 0)) - 1);
+        y = y_for(target, isi, last_level);
       end
-      y_data[9*lane+:9] = y[8:0];
+      y_data[Y_W*lane+:Y_W] = y[Y_W-1:0];
       word.y[lane] = y;
       if (valid) begin
-        z = y - isi * amplitude(last_level);
+        z = 4 * y - isi * amplitude(last_level);
         index = slice(z, level);
         word.level[lane] = index;
         word.slicer_in[lane] = z;
         word.esign[lane] = (z - level * amplitude(index)) < 0;
+        if (z == -2 * level || z == 0 || z == 2 * level) exact_slice++;
+        if (z == level * amplitude(index)) exact_error++;
         level_hits[index]++;
         last_level = index;
       end
     end
     y_valid = valid;
-    y_level = level[7:0];
-    y_isi = isi[8:0];
+    y_level = level[LEVEL_W-1:0];
+    y_isi = isi[ISI_W-1:0];
     expect_ring[(cycle+LATENCY)%RING] = word;
     expect_set[(cycle+LATENCY)%RING] = 1'b1;
   endtask
@@ -192,7 +210,8 @@ module beq_dfe_tb;
     code_value = code_ring[(cycle+RING-2)%RING];
     enable = enable_ring[(cycle+RING-2)%RING];
     for (int lane = 0; lane < LANES; lane++) begin
-      err = enable && (word.slicer_in[lane] > 2 * code_value);
+      err = enable && (word.slicer_in[lane] > 8 * code_value);
+      if (enable && word.slicer_in[lane] == 8 * code_value) exact_code++;
       if (dfe_dec[2*lane+:2] !== word.level[lane][1:0])
         fail($sformatf(
              "lane %0d decision %0d, expected %0d", lane, dfe_dec[2*lane+:2], word.level[lane]));
@@ -224,16 +243,16 @@ module beq_dfe_tb;
   task automatic check_side(input word_t word);
     if (dfe_phase !== 4'(word.phase))
       fail($sformatf("phase %0d, expected %0d", dfe_phase, word.phase));
-    if (dfe_level !== 8'(word.level_value))
+    if (dfe_level !== LEVEL_W'(word.level_value))
       fail($sformatf("L %0d, expected %0d", dfe_level, word.level_value));
-    if (dfe_isi !== 9'(word.isi_value))
+    if (dfe_isi !== ISI_W'(word.isi_value))
       fail($sformatf("P %0d, expected %0d", $signed(dfe_isi), word.isi_value));
     for (int i = 0; i < SAMPLES; i++) begin
       int lane;
       lane = STRIDE * i + word.phase;
-      if (dfe_sample_y[9*i+:9] !== 9'(word.y[lane]))
-        fail($sformatf("sample %0d (lane %0d) y %0d, expected %0d", i, lane, $signed(dfe_sample_y[9*i+:9]),
-                       word.y[lane]));
+      if (dfe_sample_y[Y_W*i+:Y_W] !== Y_W'(word.y[lane]))
+        fail($sformatf("sample %0d (lane %0d) y %0d, expected %0d", i, lane,
+                       $signed(dfe_sample_y[Y_W*i+:Y_W]), word.y[lane]));
     end
     if (word.valid) phases_seen[word.phase]++;
   endtask
@@ -278,15 +297,15 @@ module beq_dfe_tb;
         5, 0
     ))
       0: level = 0;
-      1: level = 255;
-      2: level = $urandom_range(40, 1);
-      default: level = $urandom_range(255, 0);
+      1: level = LEVEL_MAX;
+      2: level = $urandom_range(160, 1);
+      default: level = $urandom_range(LEVEL_MAX, 0);
     endcase
     if ($urandom_range(1, 0) == 0) begin
       h1  = int'($urandom_range(255, 0)) - 128;
       isi = (level * h1 + 64) >>> 7;
     end else begin
-      isi = int'($urandom_range(508, 0)) - 255;
+      isi = int'($urandom_range(2047, 0)) - 1024;
     end
   endtask
 
@@ -319,8 +338,8 @@ module beq_dfe_tb;
     rst_n = 1'b0;
     y_data = '0;
     y_valid = 1'b0;
-    y_level = 8'd32;
-    y_isi = 9'd0;
+    y_level = LEVEL_W'(128);
+    y_isi = '0;
     dac_code = 7'd0;
     thr_enable = 1'b0;
     for (int slot = 0; slot < RING; slot++) expect_set[slot] = 1'b0;
@@ -356,7 +375,7 @@ module beq_dfe_tb;
       cycle++;
       @(negedge clk);
       check_port();
-      drive_word(1'b0, 32, 0, KIND_UNIFORM);
+      drive_word(1'b0, 128, 0, KIND_UNIFORM);
       drive_control();
     end
 
@@ -365,6 +384,9 @@ module beq_dfe_tb;
         checked, checked_err_on, checked_after_gap, level_hits[0], level_hits[1], level_hits[2],
         level_hits[3]);
     $display("threshold gate on in %0d cycles, off in %0d", gate_on, gate_off);
+    $display("z on a data threshold %0d, e = 0 %0d, z on the code threshold %0d", exact_slice,
+             exact_error, exact_code);
+    if (exact_slice == 0 || exact_error == 0 || exact_code == 0) fail("edges never hit exactly");
     if (checked < MIN_CHECKED || checked_err_on == 0 || checked_after_gap == 0)
       fail("too few words checked");
     if (gate_on == 0 || gate_off == 0) fail("threshold gate never toggled");
