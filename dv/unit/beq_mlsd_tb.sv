@@ -56,8 +56,18 @@ module beq_mlsd_tb #(
     return word_y[word][k-word*LANES];
   endfunction
 
+  // L and P are in quarters of a y LSB, and the target is rounded half up to
+  // whole y LSBs.
+  int ties = 0;
+
+  function automatic int target(int level, int isi, int next, int previous);
+    int exact = level * (2 * next - 3) + isi * (2 * previous - 3);
+    if (exact % 4 == 2 || exact % 4 == -2) ties++;
+    return (exact + 2) >>> 2;
+  endfunction
+
   function automatic int branch_metric(int y, int level, int isi, int next, int previous);
-    int error = y - (level * (2 * next - 3) + isi * (2 * previous - 3));
+    int error = y - target(level, isi, next, previous);
     int clipped = (error < 0) ? -error : error;
     if (clipped > BEQ_DIFF_MAX) clipped = BEQ_DIFF_MAX;
     return (clipped * clipped) >> BEQ_BM_SHIFT;
@@ -142,7 +152,7 @@ module beq_mlsd_tb #(
   // WORD SOURCE
   int mode;  // 0 full range, 1 near the levels, 2 quiet line
   int hold_words = 0;
-  int level = 32;
+  int level = 128;
   int isi = 0;
   int previous_amplitude = -3;
   int noise = 8;
@@ -158,9 +168,9 @@ module beq_mlsd_tb #(
     case ($urandom_range(
         5, 0
     ))
-      0: level = $urandom_range(255, 0);
-      1: level = ($urandom_range(1, 0) != 0) ? 255 : 0;
-      default: level = $urandom_range(100, 30);
+      0: level = $urandom_range(1023, 0);
+      1: level = ($urandom_range(1, 0) != 0) ? 1023 : 0;
+      default: level = $urandom_range(400, 120);
     endcase
     isi = (level * h1 + 64) >>> 7;
     hold_words = $urandom_range(4, 1);
@@ -180,7 +190,7 @@ module beq_mlsd_tb #(
         y = 0;
       end else begin
         int spread = $urandom_range(2 * noise, 0) + $urandom_range(2 * noise, 0) - 2 * noise;
-        y = saturate(level * amplitude + isi * previous_amplitude + spread);
+        y = saturate(((level * amplitude + isi * previous_amplitude) >>> 2) + spread);
       end
       previous_amplitude = amplitude;
       word_y[m][l] = y;
@@ -224,9 +234,9 @@ module beq_mlsd_tb #(
     run_words(100, 0, 1'b1);
     run_words(LATENCY + 2, 1, 1'b1);
 
-    $display("%0d words checked, %0d with a mismatch, %0d gated edges checked", checked, errors,
-             gated_checks);
-    if (errors == 0 && checked >= MIN_CHECKED && gated_checks > 0) begin
+    $display("%0d words checked, %0d with a mismatch, %0d gated edges checked, %0d tied targets",
+             checked, errors, gated_checks, ties);
+    if (errors == 0 && checked >= MIN_CHECKED && gated_checks > 0 && ties > 0) begin
       $display("PASSED");
     end else begin
       $error("FAILED");
