@@ -232,9 +232,9 @@ module beq_dfe #(
   end
 
   // DECISIONS AND ERRORS
-  wire [2*LANES-1:0] dec_next;
-  wire [  LANES-1:0] err_next;
-  wire [  LANES-1:0] esign_next;
+  wire [BEQ_DEC_W*LANES-1:0] dec_next;
+  wire [LANES-1:0] err_next;
+  wire [LANES-1:0] esign_next;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane

@@ -3,19 +3,19 @@ module beq_out #(
     parameter LANES = 112,
     parameter MLSD  = 1
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               mode_request,
-    input  wire [2*LANES-1:0] dfe_dec,
-    input  wire               dfe_valid,
-    input  wire [2*LANES-1:0] mlsd_dec,
-    output wire [2*LANES-1:0] pcs_dec,
-    output wire               pcs_valid,
-    output wire               pcs_mlsd,
-    output wire               mlsd_enable,
-    output wire               mode_in_use,
-    output wire               switch_busy,
-    output wire               drop_word
+    clk,
+    rst_n,
+    mode_request,
+    dfe_dec,
+    dfe_valid,
+    mlsd_dec,
+    pcs_dec,
+    pcs_valid,
+    pcs_mlsd,
+    mlsd_enable,
+    mode_in_use,
+    switch_busy,
+    drop_word
 );
 
   // Not every shared constant is used here.
@@ -24,6 +24,20 @@ module beq_out #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DEC_W = BEQ_DEC_W * LANES;
+
+  input wire clk;
+  input wire rst_n;
+  input wire mode_request;
+  input wire [DEC_W-1:0] dfe_dec;
+  input wire dfe_valid;
+  input wire [DEC_W-1:0] mlsd_dec;
+  output wire [DEC_W-1:0] pcs_dec;
+  output wire pcs_valid;
+  output wire pcs_mlsd;
+  output wire mlsd_enable;
+  output wire mode_in_use;
+  output wire switch_busy;
+  output wire drop_word;
 
   reg [DEC_W-1:0] pcs_dec_q;
   reg             pcs_valid_q;

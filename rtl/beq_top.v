@@ -4,34 +4,59 @@ module beq_top #(
     parameter MLSD     = 1,
     parameter FFE_POST = 5
 ) (
-    input  wire               rx_clk,
-    input  wire               rx_rst_n,
-    input  wire               test_en,
-    input  wire [7*LANES-1:0] adc_data,
-    input  wire               adc_valid,
-    input  wire [        6:0] dac_code,
-    output wire [2*LANES-1:0] dfe_dec,
-    output wire [  LANES-1:0] dfe_err,
-    output wire [  LANES-1:0] dfe_esign,
-    output wire               dfe_valid,
-    output wire [2*LANES-1:0] pcs_dec,
-    output wire               pcs_valid,
-    input  wire               adapt_freeze,
-    input  wire               psel,
-    input  wire               penable,
-    input  wire               pwrite,
-    input  wire [       11:0] paddr,
-    input  wire [       31:0] pwdata,
-    output wire [       31:0] prdata,
-    output wire               pready,
-    output wire               pslverr,
-    output wire               irq
+    rx_clk,
+    rx_rst_n,
+    test_en,
+    adc_data,
+    adc_valid,
+    dac_code,
+    dfe_dec,
+    dfe_err,
+    dfe_esign,
+    dfe_valid,
+    pcs_dec,
+    pcs_valid,
+    adapt_freeze,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    irq
 );
 
   // Not every shared constant is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "beq_defs.vh"
+  `include "beq_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // PORTS
+  input wire rx_clk;
+  input wire rx_rst_n;
+  input wire test_en;
+  input wire [BEQ_ADC_W*LANES-1:0] adc_data;
+  input wire adc_valid;
+  input wire [BEQ_CODE_W-1:0] dac_code;
+  output wire [BEQ_DEC_W*LANES-1:0] dfe_dec;
+  output wire [LANES-1:0] dfe_err;
+  output wire [LANES-1:0] dfe_esign;
+  output wire dfe_valid;
+  output wire [BEQ_DEC_W*LANES-1:0] pcs_dec;
+  output wire pcs_valid;
+  input wire adapt_freeze;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [BEQ_APB_ADDR_W-1:0] paddr;
+  input wire [BEQ_APB_DATA_W-1:0] pwdata;
+  output wire [BEQ_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
 
   localparam integer NTAPS = FFE_POST + BEQ_FFE_PRE + 1;
   localparam integer NCOEF = NTAPS + 2;
@@ -159,17 +184,17 @@ module beq_top #(
   beq_dfe #(
       .LANES(LANES)
   ) u_dfe (
-      .clk       (rx_clk),
-      .rst_n     (beq_rst_sync_n),
-      .y_data    (beq_ffe_y_data),
-      .y_valid   (beq_ffe_y_valid),
-      .y_level   (beq_ffe_y_level),
-      .y_isi     (beq_ffe_y_isi),
-      .dac_code  (dac_code),
-      .thr_enable(beq_reg_thr_enable),
-      .dfe_dec   (dfe_dec),
-      .dfe_err   (dfe_err),
-      .dfe_esign (dfe_esign),
+      .clk         (rx_clk),
+      .rst_n       (beq_rst_sync_n),
+      .y_data      (beq_ffe_y_data),
+      .y_valid     (beq_ffe_y_valid),
+      .y_level     (beq_ffe_y_level),
+      .y_isi       (beq_ffe_y_isi),
+      .dac_code    (dac_code),
+      .thr_enable  (beq_reg_thr_enable),
+      .dfe_dec     (dfe_dec),
+      .dfe_err     (dfe_err),
+      .dfe_esign   (dfe_esign),
       .dfe_valid   (dfe_valid),
       .dfe_phase   (beq_dfe_phase),
       .dfe_prior   (beq_dfe_prior),
