@@ -36,9 +36,14 @@ module beq_ffe #(
 
   localparam integer TAPS_W = NTAPS * BEQ_COEF_W;
   localparam integer WORD_W = LANES * BEQ_ADC_W;
-  localparam integer TAIL_W = FFE_POST * BEQ_ADC_W;
-  localparam integer NEXT_W = BEQ_FFE_PRE * BEQ_ADC_W;
-  localparam integer WINDOW_W = TAIL_W + WORD_W + NEXT_W;
+  localparam integer DIGITS = (BEQ_ADC_W + 1) / 2;  // radix-4 digits of a sample
+  localparam integer DIGIT_W = 3;  // one, two, negative
+  localparam integer CODE_W = DIGITS * DIGIT_W;
+  localparam integer CODED_WORD_W = LANES * CODE_W;
+  localparam integer CODED_TAIL_W = FFE_POST * CODE_W;
+  localparam integer CODED_NEXT_W = BEQ_FFE_PRE * CODE_W;
+  localparam integer CODED_WINDOW_W = CODED_TAIL_W + CODED_WORD_W + CODED_NEXT_W;
+  localparam integer MULTIPLE_W = BEQ_COEF_W + 1;  // the tap or twice the tap
   localparam integer TREE_LEVELS = BEQ_SUM_W - BEQ_PROD_W;
   localparam integer MAIN_TAP = BEQ_FFE_PRE;
   localparam [TAPS_W-1:0] TAPS_RESET = {{(TAPS_W - BEQ_COEF_W) {1'b0}}, BEQ_MAIN_RESET} << (MAIN_TAP * BEQ_COEF_W);
@@ -51,6 +56,56 @@ module beq_ffe #(
   localparam integer SHIFTED_W = BEQ_SUM_W - BEQ_Y_SHIFT;
   localparam signed [SHIFTED_W-1:0] Y_MAX = (1 << (BEQ_Y_W - 1)) - 1;
   localparam signed [SHIFTED_W-1:0] Y_MIN = -(1 << (BEQ_Y_W - 1));
+
+  // BOOTH RECODING
+  // Each sample is recoded once into radix-4 digits in -2 to 2, so the digit
+  // decode is off the multiply cycle and every product is a sum of selected
+  // multiples of its tap. A negative digit inverts its multiple, and the
+  // missing ones are added back with the sum.
+  function [CODE_W-1:0] recode;
+    input [BEQ_ADC_W-1:0] sample;
+    reg [2*DIGITS:0] padded;
+    reg high;
+    reg middle;
+    reg low;
+    integer digit;
+    begin
+      padded = {{(2 * DIGITS - BEQ_ADC_W) {sample[BEQ_ADC_W-1]}}, sample, 1'b0};
+      for (digit = 0; digit < DIGITS; digit = digit + 1) begin
+        high = padded[2*digit+2];
+        middle = padded[2*digit+1];
+        low = padded[2*digit];
+        recode[digit*DIGIT_W+0] = middle ^ low;
+        recode[digit*DIGIT_W+1] = (high & ~middle & ~low) | (~high & middle & low);
+        recode[digit*DIGIT_W+2] = high;
+      end
+    end
+  endfunction
+
+  function [BEQ_PROD_W-1:0] booth_product;
+    input [BEQ_COEF_W-1:0] coef;
+    input [CODE_W-1:0] code;
+    reg [MULTIPLE_W-1:0] single;
+    reg [MULTIPLE_W-1:0] double;
+    reg [MULTIPLE_W-1:0] term;
+    reg [BEQ_PROD_W-1:0] correction;
+    integer digit;
+    begin
+      single = {coef[BEQ_COEF_W-1], coef};
+      double = {coef, 1'b0};
+      booth_product = {BEQ_PROD_W{1'b0}};
+      correction = {BEQ_PROD_W{1'b0}};
+      for (digit = 0; digit < DIGITS; digit = digit + 1) begin
+        term = ({MULTIPLE_W{code[digit*DIGIT_W+0]}} & single) |
+            ({MULTIPLE_W{code[digit*DIGIT_W+1]}} & double);
+        term = term ^ {MULTIPLE_W{code[digit*DIGIT_W+2]}};
+        booth_product = booth_product +
+            ({{(BEQ_PROD_W - MULTIPLE_W) {term[MULTIPLE_W-1]}}, term} << (2 * digit));
+        correction[2*digit] = code[digit*DIGIT_W+2];
+      end
+      booth_product = booth_product + correction;
+    end
+  endfunction
 
   // BUILD OPTION CHECKS
   generate
@@ -85,11 +140,20 @@ module beq_ffe #(
     end
   end
 
+  wire [CODED_WORD_W-1:0] coded_now;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_recode
+      assign coded_now[lane*CODE_W+:CODE_W] = recode(sample_q[lane*BEQ_ADC_W+:BEQ_ADC_W]);
+    end
+  endgenerate
+
   // HISTORY AND SET, EDGE N+1
-  // The word waits here for the first samples of the next word, which the
-  // pre-cursor taps of its last lanes read straight from the input register.
-  reg         [      WORD_W-1:0] current_q;
-  reg         [      TAIL_W-1:0] tail_q;
+  // The word waits here, recoded, for the first samples of the next word,
+  // which the pre-cursor taps of its last lanes recode from the input register.
+  reg         [CODED_WORD_W-1:0] current_q;
+  reg         [CODED_TAIL_W-1:0] tail_q;
   reg                            valid_s1;
   reg         [      TAPS_W-1:0] taps_s1;
   reg         [ BEQ_LEVEL_W-1:0] level_s1;
@@ -104,15 +168,15 @@ module beq_ffe #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      current_q <= {WORD_W{1'b0}};
-      tail_q    <= {TAIL_W{1'b0}};
+      current_q <= {CODED_WORD_W{1'b0}};
+      tail_q    <= {CODED_TAIL_W{1'b0}};
       valid_s1  <= 1'b0;
       taps_s1   <= TAPS_RESET;
       level_s1  <= BEQ_LEVEL_RESET;
       isi_s1    <= {BEQ_ISI_W{1'b0}};
     end else begin
-      current_q <= sample_q;
-      tail_q    <= current_q[WORD_W-1-:TAIL_W];
+      current_q <= coded_now;
+      tail_q    <= current_q[CODED_WORD_W-1-:CODED_TAIL_W];
       valid_s1  <= valid_s0;
       taps_s1   <= taps_s0;
       level_s1  <= level_s0;
@@ -121,14 +185,13 @@ module beq_ffe #(
   end
 
   // Sample i of the window is symbol i - FFE_POST of the word.
-  wire [WINDOW_W-1:0] window = {sample_q[NEXT_W-1:0], current_q, tail_q};
+  wire [ CODED_WINDOW_W-1:0] window = {coded_now[CODED_NEXT_W-1:0], current_q, tail_q};
 
   // PRODUCTS AND TREES
   // Products are registered at edge N+2 because every tap fans out to all
   // lanes. Tree levels 2 and 4 are registered at edges N+3 and N+4.
   wire [LANES*BEQ_SUM_W-1:0] sums;
 
-  genvar lane;
   genvar tap;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -136,10 +199,9 @@ module beq_ffe #(
       reg  [NTAPS*BEQ_PROD_W-1:0] products_q;
 
       for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_tap
-        wire signed [BEQ_COEF_W-1:0] coef = taps_s1[tap*BEQ_COEF_W+:BEQ_COEF_W];
-        wire signed [ BEQ_ADC_W-1:0] sample = window[(FFE_POST+lane+BEQ_FFE_PRE-tap)*BEQ_ADC_W+:BEQ_ADC_W];
-        wire signed [BEQ_PROD_W-1:0] product = coef * sample;
-        assign products[tap*BEQ_PROD_W+:BEQ_PROD_W] = product;
+        wire [BEQ_COEF_W-1:0] coef = taps_s1[tap*BEQ_COEF_W+:BEQ_COEF_W];
+        wire [    CODE_W-1:0] code = window[(FFE_POST+lane+BEQ_FFE_PRE-tap)*CODE_W+:CODE_W];
+        assign products[tap*BEQ_PROD_W+:BEQ_PROD_W] = booth_product(coef, code);
       end
 
       always @(posedge clk) begin
