@@ -1,54 +1,43 @@
-// Sign-sign LMS adaptation of the coefficient set on the sampled lanes, with the active set.
+// Sign-error LMS adaptation of the coefficient set on the sampled lanes, with the active set.
 module beq_adapt #(
     parameter integer LANES    = 112,
     parameter integer FFE_POST = 5,
     parameter integer NTAPS    = FFE_POST + 3,
     parameter integer NCOEF    = NTAPS + 2
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               test_en,
-    // ADC word at edge n
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [7*LANES-1:0] adc_data,      // only the sign bits are read
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire               adc_valid,
-    input  wire               adapt_freeze,
-    // control from the registers
-    input  wire               adapt_enable,
-    input  wire [        2:0] u_log2,
-    input  wire [        3:0] mu_fast,
-    input  wire [        3:0] mu_slow,
-    input  wire [       15:0] fast_sets,
-    input  wire               gear_restart,
-    // The main tap is never adapted, so its mask bit and limits are not read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  NCOEF-1:0] mask,
-    input  wire [8*NCOEF-1:0] limit_lower,
-    input  wire [8*NCOEF-1:0] limit_upper,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // software loads
-    input  wire [  NCOEF-1:0] load,
-    input  wire [8*NCOEF-1:0] load_value,
-    input  wire               coef_reset,
-    // DFE port, edge n+9
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [2*LANES-1:0] dfe_dec,       // only the level signs are read
-    input  wire [  LANES-1:0] dfe_esign,
-    input  wire               dfe_valid,     // read by the bound checker alone
-    input  wire [        3:0] dfe_phase,
-    input  wire [        1:0] dfe_prior,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // active set
-    output wire [8*NCOEF-1:0] coef,
-    // events
-    output reg  [  NCOEF-1:0] clamp,
-    output reg                boundary,
-    output reg                restart,
-    // status
-    output wire               adapting,
-    output wire               slow_gear,
-    output wire               gate_enable
+    clk,
+    rst_n,
+    test_en,
+    adc_data,
+    adc_valid,
+    adapt_freeze,
+    adapt_enable,
+    u_log2,
+    mu_fast,
+    mu_slow,
+    fast_sets,
+    gear_restart,
+    mask,
+    limit_lower,
+    limit_upper,
+    next_lower,
+    next_upper,
+    commit,
+    load,
+    load_value,
+    coef_reset,
+    dfe_dec,
+    dfe_esign,
+    dfe_valid,
+    dfe_phase,
+    dfe_prior,
+    coef,
+    clamp,
+    boundary,
+    restart,
+    adapting,
+    slow_gear,
+    gate_enable
 );
 
   // Not every shared constant is used here.
@@ -56,23 +45,89 @@ module beq_adapt #(
   `include "beq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer COEFS_W = BEQ_COEF_W * NCOEF;
+
+  input wire clk;
+  input wire rst_n;
+  input wire test_en;
+
+  // ADC word at edge n
+  input wire [BEQ_ADC_W*LANES-1:0] adc_data;
+  input wire adc_valid;
+  input wire adapt_freeze;
+
+  // control from the registers
+  input wire adapt_enable;
+  input wire [BEQ_U_LOG2_W-1:0] u_log2;
+  input wire [BEQ_MU_W-1:0] mu_fast;
+  input wire [BEQ_MU_W-1:0] mu_slow;
+  input wire [BEQ_FAST_W-1:0] fast_sets;
+  input wire gear_restart;
+
+  // The main tap is never adapted, so its mask bit and limits are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NCOEF-1:0] mask;
+  input wire [COEFS_W-1:0] limit_lower;  // limits in force
+  input wire [COEFS_W-1:0] limit_upper;
+  input wire [COEFS_W-1:0] next_lower;  // in force after a commit at this edge
+  input wire [COEFS_W-1:0] next_upper;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // software loads
+  input wire commit;  // commit or coefficient reset at this edge
+  input wire [NCOEF-1:0] load;
+  input wire [COEFS_W-1:0] load_value;
+  input wire coef_reset;
+
+  // DFE port, edge n+9
+  input wire [BEQ_DEC_W*LANES-1:0] dfe_dec;
+  input wire [LANES-1:0] dfe_esign;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire dfe_valid;  // read by the bound checker alone
+  input wire [BEQ_PHASE_W-1:0] dfe_phase;  // read by the bound checker alone
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BEQ_DEC_W-1:0] dfe_prior;
+
+  // active set and events
+  output wire [COEFS_W-1:0] coef;
+  output reg [NCOEF-1:0] clamp;
+  output reg boundary;
+  output reg restart;
+
+  // status
+  output wire adapting;
+  output wire slow_gear;
+  output wire gate_enable;
+
   localparam integer GROUPS = LANES / BEQ_SAMPLE_STRIDE;  // sampled lanes a word
   localparam integer MAIN = BEQ_FFE_PRE;
   localparam integer COEF_L = NTAPS;
   localparam integer COEF_H1 = NTAPS + 1;
+  localparam integer X_W = BEQ_ADC_W;
   localparam integer INTEG_W = BEQ_COEF_W + BEQ_ADAPT_FRAC;
-  localparam integer SUM_W = INTEG_W + 2;  // shifted step
-  localparam integer COUNT_W = 4;  // update count, -7 to 7
-  localparam integer STEP_W = COUNT_W + BEQ_ADAPT_FRAC;  // count shifted by up to 15
-  localparam integer SET_W = 7;  // set counter, below the largest U
-  localparam integer EXT_W = FFE_POST + LANES + BEQ_FFE_PRE;
-  localparam integer XS_W = GROUPS * NTAPS;
-  localparam integer XS_STAGES = BEQ_LAT_DFE + 1;  // sign words registered at edges n to n+9
-  localparam integer FLAG_STAGES = BEQ_LAT_UPDATE;  // adaptation flags at edges n to n+10
+  localparam integer SUM_W = INTEG_W + 2;  // integrator plus step, before the clamp
+  localparam integer WHOLE_W = SUM_W - BEQ_ADAPT_FRAC;
+  localparam integer DIFF_W = WHOLE_W + 2;  // limit less two whole parts
+  localparam integer HALF = BEQ_ADAPT_FRAC / 2;  // low half of the fraction
+  localparam integer HIGH_W = BEQ_ADAPT_FRAC - HALF;
+  localparam integer STEP_W = BEQ_GRAD_W + BEQ_ADAPT_FRAC;
+  localparam integer DEC_SUM_W = BEQ_DEC_W + $clog2(GROUPS + 1);
+  localparam integer SET_W = (1 << BEQ_U_LOG2_W) - 1;  // set counter, below the largest U
+  localparam integer WINDOW_LANES = FFE_POST + LANES + BEQ_FFE_PRE;
+  localparam integer ENTRIES = NTAPS - 1;  // adapted taps, the main tap left out
+  localparam integer ROW_W = GROUPS * ENTRIES * X_W;  // samples of the sampled lanes
+  localparam integer STAGE_W = ROW_W + BEQ_PHASE_W;
+  localparam integer LINE_STAGES = BEQ_LAT_DFE;  // samples registered at edges n to n+8
+  localparam integer FLAGS = BEQ_LAT_UPDATE;  // adaptation flags at edges n to n+10
+  localparam integer LAST_GROUP = GROUPS - 1;
   localparam [BEQ_ADAPT_FRAC-1:0] FRAC_ZERO = {BEQ_ADAPT_FRAC{1'b0}};
   localparam [BEQ_ADAPT_FRAC-1:0] FRAC_ONES = {BEQ_ADAPT_FRAC{1'b1}};
   localparam [BEQ_PHASE_W-1:0] TAIL_PHASES = FFE_POST[BEQ_PHASE_W-1:0];  // first sampled lanes that reach the tail
-  localparam [COUNT_W-1:0] COUNT_OFFSET = GROUPS[COUNT_W-1:0];
+  localparam integer LAST_LANE = BEQ_SAMPLE_STRIDE - 1;
+  localparam integer OFFSET = 3 * GROUPS;  // the sum of 2d-3 over the groups is 2 sum(d) - 3 GROUPS
+  localparam [BEQ_PHASE_W-1:0] PHASE_LAST = LAST_LANE[BEQ_PHASE_W-1:0];
+  localparam [BEQ_PHASE_W-1:0] PHASE_NEXT_TO_LAST = PHASE_LAST - 1'b1;
+  localparam [BEQ_GRAD_W-1:0] LEVEL_OFFSET = OFFSET[BEQ_GRAD_W-1:0];
 
   // BUILD OPTION CHECKS
   generate
@@ -98,26 +153,28 @@ module beq_adapt #(
     end
   endfunction
 
-  // ONES OF THE SAMPLED LANES
-  function [COUNT_W-1:0] ones(input [GROUPS-1:0] bits);
-    integer position;
-    begin
-      ones = {COUNT_W{1'b0}};
-      for (position = 0; position < GROUPS; position = position + 1) begin
-        ones = ones + {{(COUNT_W - 1) {1'b0}}, bits[position]};
-      end
-    end
-  endfunction
-
-  // CLOCK GATE
+  // ADAPTATION FLAGS
+  // Flag k is registered at edge n+k for word n. They run on the free clock,
+  // so the gate enable depends on no state behind the gate.
   wire word_now;
-  wire load_now;
-  reg [FLAG_STAGES-1:0] flag_q;
-  wire gclk;
+  reg [FLAGS-1:0] flag_q;
 
   assign word_now = adc_valid & adapt_enable & ~adapt_freeze;
-  assign load_now = (|load) | coef_reset;
-  assign gate_enable = word_now | (|flag_q) | load_now;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_q <= {FLAGS{1'b0}};
+    end else begin
+      flag_q <= {flag_q[FLAGS-2:0], word_now};
+    end
+  end
+
+  wire update = flag_q[FLAGS-1];
+
+  // CLOCK GATE
+  wire gclk;
+
+  assign gate_enable = word_now | (|flag_q) | commit;
 
   blt_clock_gate u_gate (
       .clk    (clk),
@@ -126,21 +183,8 @@ module beq_adapt #(
       .gclk   (gclk)
   );
 
-  // ADAPTATION FLAGS
-  // Flag k is registered at edge n+k for word n. The chain only shifts on
-  // gated edges, which is safe because the gate closes only once it is empty.
-  always @(posedge gclk or negedge rst_n) begin
-    if (!rst_n) begin
-      flag_q <= {FLAG_STAGES{1'b0}};
-    end else begin
-      flag_q <= {flag_q[FLAG_STAGES-2:0], word_now};
-    end
-  end
-
-  wire update = flag_q[FLAG_STAGES-1];
-
   // VALID-WORD PHASE
-  reg [BEQ_PHASE_W-1:0] phase_q;
+  reg  [BEQ_PHASE_W-1:0] phase_q;
   wire [BEQ_PHASE_W-1:0] phase_next;
 
   assign phase_next = phase_q + {{(BEQ_PHASE_W - 1) {1'b0}}, adc_valid};
@@ -153,109 +197,189 @@ module beq_adapt #(
     end
   end
 
-  // ADC SIGNS
-  wire [LANES-1:0] word_sign;
-  wire [FFE_POST-1:0] tail_sign;
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_sign
-      assign word_sign[lane] = adc_data[BEQ_ADC_W*lane+BEQ_ADC_W-1];
-    end
-  endgenerate
-
-  assign tail_sign = adc_valid ? word_sign[LANES-1-:FFE_POST] : {FFE_POST{1'b0}};
-
   // PREVIOUS WORD TAIL
-  // The post-cursor signs of the first sampled lane reach into the previous
-  // word, which is sampled before the next word's adaptation is known, so
-  // this register runs outside the gate. It loads only when the next word's
-  // phase puts that lane within reach of the tail.
-  reg [FFE_POST-1:0] tail_q;
+  // The post-cursor samples of the first sampled lane reach into the
+  // previous word, which is sampled before the next word's adaptation is
+  // known, so this register runs outside the gate. It loads only when the
+  // next word's phase puts that lane within reach of the tail.
+  localparam integer TAIL_W = FFE_POST * X_W;
+
+  reg [TAIL_W-1:0] tail_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_q <= {FFE_POST{1'b0}};
+      tail_q <= {TAIL_W{1'b0}};
     end else if (phase_next < TAIL_PHASES) begin
-      tail_q <= tail_sign;
+      tail_q <= adc_valid ? adc_data[BEQ_ADC_W*LANES-1-:TAIL_W] : {TAIL_W{1'b0}};
     end
   end
 
-  // SAMPLED-LANE X SIGNS, EDGE N
-  // Bit t of group i is the sign of x(k+2-t) for the sampled lane k, taken
-  // from the window of previous tail, this word and the first two lanes of
-  // the next word. The next word's lanes are patched in one edge later.
-  wire [EXT_W-1:0] sign_window;
-  wire [ XS_W-1:0] xs_select;
+  // SAMPLED-LANE SAMPLES, EDGE N
+  // Entry t of group i is x(k+2-t) for the sampled lane k and the adapted
+  // tap t, taken from the window of previous tail, this word and the first
+  // two lanes of the next word. The next word's lanes are patched in one
+  // edge later.
+  function integer entry_of(input integer index);
+    begin
+      entry_of = (index < MAIN) ? index : index - 1;
+    end
+  endfunction
 
-  assign sign_window = {{BEQ_FFE_PRE{1'b0}}, word_sign, tail_q};
+  wire [WINDOW_LANES*X_W-1:0] window;
+  wire [           ROW_W-1:0] row_select;
+
+  assign window = {{(BEQ_FFE_PRE * X_W) {1'b0}}, adc_data, tail_q};
 
   genvar group;
   genvar tap;
   generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_xs_group
-      for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_xs_tap
-        wire [BEQ_SAMPLE_STRIDE-1:0] candidates;
-        assign candidates = sign_window[BEQ_SAMPLE_STRIDE*group+BEQ_FFE_PRE-tap+FFE_POST+:BEQ_SAMPLE_STRIDE];
-        assign xs_select[group*NTAPS+tap] = candidates[phase_q];
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_row_group
+      for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_row_tap
+        if (tap != MAIN) begin : g_adapted
+          localparam integer FIRST = BEQ_SAMPLE_STRIDE * group + BEQ_FFE_PRE - tap + FFE_POST;
+          localparam integer ENTRY = group * ENTRIES + entry_of(tap);
+          wire [BEQ_SAMPLE_STRIDE*X_W-1:0] candidates = window[FIRST*X_W+:BEQ_SAMPLE_STRIDE*X_W];
+          assign row_select[ENTRY*X_W+:X_W] = candidates[phase_q*X_W+:X_W];
+        end
       end
     end
   endgenerate
 
-  // X SIGN DELAY, EDGES N TO N+9
-  // At edge n+1 the phase counter has moved past word n, which was valid, so
-  // phases 0 and 15 there stand for word phases 15 and 14.
-  localparam integer LAST_GROUP = (GROUPS - 1) * NTAPS;
+  // SAMPLE DELAY, EDGES N TO N+8
+  // Stage s holds word n after edge n+s with its phase. At edge n+1 the
+  // last group takes lanes 0 and 1 of the next word for x(k+1) and x(k+2)
+  // at phases 14 and 15, zero where the next word is invalid.
+  localparam integer PATCH_BASE = LAST_GROUP * ENTRIES * X_W;
 
-  reg  [XS_STAGES*XS_W-1:0] xs_q;
-  wire [          XS_W-1:0] xs_patched;
-  wire                      next_lane0;
-  wire                      next_lane1;
-  wire                      word_phase15;
-  wire                      word_phase14;
-
-  assign next_lane0   = adc_valid & word_sign[0];
-  assign next_lane1   = adc_valid & word_sign[1];
-  assign word_phase15 = (phase_q == {BEQ_PHASE_W{1'b0}});
-  assign word_phase14 = (phase_q == {BEQ_PHASE_W{1'b1}});
+  reg  [LINE_STAGES*STAGE_W-1:0] stage_q;
+  wire [            STAGE_W-1:0] first_stage = stage_q[STAGE_W-1:0];
+  wire [            STAGE_W-1:0] patched;
+  wire [        BEQ_PHASE_W-1:0] first_phase = first_stage[ROW_W+:BEQ_PHASE_W];
+  wire [                X_W-1:0] next_lane0 = adc_valid ? adc_data[0+:X_W] : {X_W{1'b0}};
+  wire [                X_W-1:0] next_lane1 = adc_valid ? adc_data[X_W+:X_W] : {X_W{1'b0}};
+  wire                           at_phase15 = (first_phase == PHASE_LAST);
+  wire                           at_phase14 = (first_phase == PHASE_NEXT_TO_LAST);
 
   generate
-    if (GROUPS > 1) begin : g_patch_rest
-      assign xs_patched[LAST_GROUP-1:0] = xs_q[LAST_GROUP-1:0];
+    if (LAST_GROUP > 0) begin : g_patch_rest
+      assign patched[PATCH_BASE-1:0] = first_stage[PATCH_BASE-1:0];
     end
   endgenerate
-  assign xs_patched[LAST_GROUP] = word_phase15 ? next_lane1 : word_phase14 ? next_lane0 : xs_q[LAST_GROUP];
-  assign xs_patched[LAST_GROUP+1] = word_phase15 ? next_lane0 : xs_q[LAST_GROUP+1];
-  assign xs_patched[XS_W-1:LAST_GROUP+2] = xs_q[XS_W-1:LAST_GROUP+2];
+
+  assign patched[PATCH_BASE+:X_W] = at_phase15 ? next_lane1 : at_phase14 ? next_lane0 : first_stage[PATCH_BASE+:X_W];
+  assign patched[PATCH_BASE+X_W+:X_W] = at_phase15 ? next_lane0 : first_stage[PATCH_BASE+X_W+:X_W];
+  assign patched[STAGE_W-1:PATCH_BASE+2*X_W] = first_stage[STAGE_W-1:PATCH_BASE+2*X_W];
 
   always @(posedge gclk) begin
-    xs_q <= {xs_q[(XS_STAGES-1)*XS_W-1:XS_W], xs_patched, xs_select};
+    stage_q <= {stage_q[(LINE_STAGES-1)*STAGE_W-1:STAGE_W], patched, phase_q, row_select};
   end
 
-  wire [XS_W-1:0] xs_dfe = xs_q[(XS_STAGES-1)*XS_W+:XS_W];
+  // LAST STAGE, EDGE N+9
+  // The stage takes the phase one-hot and, for every adapted tap, the
+  // negated sum of its samples. A tap's update sum is then
+  // 2 * sum(x where the error is negative) - sum(x), so the error signs of
+  // the next cycle only mask the samples.
+  wire [STAGE_W-1:0] line_end = stage_q[(LINE_STAGES-1)*STAGE_W+:STAGE_W];
+  wire [ROW_W-1:0] line_row = line_end[ROW_W-1:0];
+  wire [BEQ_PHASE_W-1:0] line_phase = line_end[ROW_W+:BEQ_PHASE_W];
+  wire [BEQ_GRAD_W*ENTRIES-1:0] line_sums;
 
-  // DFE PORT SELECT, EDGE N+10
-  // Lane -1 of the word is the DFE's previous decision for lane 0.
-  wire [   LANES:0] level_sign;
-  wire [GROUPS-1:0] error_sign;
-  wire [GROUPS-1:0] current_sign;
-  wire [GROUPS-1:0] previous_sign;
-
-  assign level_sign[0] = dfe_prior[1];
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_level_sign
-      assign level_sign[lane+1] = dfe_dec[BEQ_DEC_W*lane+1];
+  function [BEQ_GRAD_W-1:0] negated_sum(input [GROUPS*X_W-1:0] samples);
+    integer index;
+    begin
+      negated_sum = {BEQ_GRAD_W{1'b0}};
+      for (index = 0; index < GROUPS; index = index + 1) begin
+        negated_sum = negated_sum - {{(BEQ_GRAD_W - X_W) {samples[index*X_W+X_W-1]}}, samples[index*X_W+:X_W]};
+      end
     end
+  endfunction
 
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_dfe_group
-      wire [BEQ_SAMPLE_STRIDE-1:0] error_lanes = dfe_esign[BEQ_SAMPLE_STRIDE*group+:BEQ_SAMPLE_STRIDE];
-      wire [BEQ_SAMPLE_STRIDE-1:0] current_lanes = level_sign[BEQ_SAMPLE_STRIDE*group+1+:BEQ_SAMPLE_STRIDE];
-      wire [BEQ_SAMPLE_STRIDE-1:0] previous_lanes = level_sign[BEQ_SAMPLE_STRIDE*group+:BEQ_SAMPLE_STRIDE];
-      assign error_sign[group] = error_lanes[dfe_phase];
-      assign current_sign[group] = current_lanes[dfe_phase];
-      assign previous_sign[group] = previous_lanes[dfe_phase];
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_line_sum
+      wire [GROUPS*X_W-1:0] samples;
+      for (group = 0; group < GROUPS; group = group + 1) begin : g_member
+        assign samples[group*X_W+:X_W] = line_row[(group*ENTRIES+entry)*X_W+:X_W];
+      end
+      assign line_sums[entry*BEQ_GRAD_W+:BEQ_GRAD_W] = negated_sum(samples);
     end
   endgenerate
+
+  reg [ROW_W-1:0] row_q;
+  reg [BEQ_SAMPLE_STRIDE-1:0] phase_hot_q;
+  reg [BEQ_GRAD_W*ENTRIES-1:0] sums_q;
+
+  always @(posedge gclk) begin
+    row_q       <= line_row;
+    phase_hot_q <= {{(BEQ_SAMPLE_STRIDE - 1) {1'b0}}, 1'b1} << line_phase;
+    sums_q      <= line_sums;
+  end
+
+  // DFE PORT SELECT, EDGE N+10
+  // Lane -1 of the word is the DFE's previous decision for lane 0. The
+  // phase is the one carried with the samples, equal to the DFE's.
+  wire [BEQ_DEC_W*(LANES+1)-1:0] decisions = {dfe_dec, dfe_prior};
+  wire [GROUPS-1:0] error_sign;
+  wire [BEQ_DEC_W*GROUPS-1:0] current_dec;
+  wire [BEQ_DEC_W*GROUPS-1:0] previous_dec;
+
+  function select_bit(input [BEQ_SAMPLE_STRIDE-1:0] lanes, input [BEQ_SAMPLE_STRIDE-1:0] hot);
+    begin
+      select_bit = |(lanes & hot);
+    end
+  endfunction
+
+  function [BEQ_DEC_W-1:0] select_dec(input [BEQ_DEC_W*BEQ_SAMPLE_STRIDE-1:0] lanes, input [BEQ_SAMPLE_STRIDE-1:0] hot);
+    integer lane;
+    begin
+      select_dec = {BEQ_DEC_W{1'b0}};
+      for (lane = 0; lane < BEQ_SAMPLE_STRIDE; lane = lane + 1) begin
+        select_dec = select_dec | (lanes[lane*BEQ_DEC_W+:BEQ_DEC_W] & {BEQ_DEC_W{hot[lane]}});
+      end
+    end
+  endfunction
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_dfe_group
+      localparam integer LANE0 = BEQ_SAMPLE_STRIDE * group;
+      localparam integer GROUP_DEC_W = BEQ_DEC_W * BEQ_SAMPLE_STRIDE;
+      wire [BEQ_DEC_W*(BEQ_SAMPLE_STRIDE+1)-1:0] group_dec =
+          decisions[BEQ_DEC_W*LANE0+:BEQ_DEC_W*(BEQ_SAMPLE_STRIDE+1)];
+      assign error_sign[group] = select_bit(dfe_esign[LANE0+:BEQ_SAMPLE_STRIDE], phase_hot_q);
+      assign current_dec[BEQ_DEC_W*group+:BEQ_DEC_W] = select_dec(group_dec[BEQ_DEC_W+:GROUP_DEC_W], phase_hot_q);
+      assign previous_dec[BEQ_DEC_W*group+:BEQ_DEC_W] = select_dec(group_dec[0+:GROUP_DEC_W], phase_hot_q);
+    end
+  endgenerate
+
+  // UPDATE SUMS, EDGE N+10
+  // The level terms se*a take the complement of the level index where the
+  // error is negative, because 2(3-d)-3 = -(2d-3).
+  function [BEQ_GRAD_W-1:0] tap_sum(input [GROUPS*X_W-1:0] samples, input [GROUPS-1:0] negative,
+                                    input [BEQ_GRAD_W-1:0] base);
+    integer index;
+    reg [BEQ_GRAD_W-1:0] masked;
+    begin
+      masked = {BEQ_GRAD_W{1'b0}};
+      for (index = 0; index < GROUPS; index = index + 1) begin
+        masked = masked + ({{(BEQ_GRAD_W - X_W) {samples[index*X_W+X_W-1]}}, samples[index*X_W+:X_W]} &
+                           {BEQ_GRAD_W{negative[index]}});
+      end
+      tap_sum = {masked[BEQ_GRAD_W-2:0], 1'b0} + base;
+    end
+  endfunction
+
+  function [BEQ_GRAD_W-1:0] level_sum(input [BEQ_DEC_W*GROUPS-1:0] levels, input [GROUPS-1:0] negative);
+    integer index;
+    reg [DEC_SUM_W-1:0] total;
+    begin
+      total = {DEC_SUM_W{1'b0}};
+      for (index = 0; index < GROUPS; index = index + 1) begin
+        total = total + {{(DEC_SUM_W - BEQ_DEC_W) {1'b0}},
+                         levels[index*BEQ_DEC_W+:BEQ_DEC_W] ^ {BEQ_DEC_W{negative[index]}}};
+      end
+      level_sum = {{(BEQ_GRAD_W - DEC_SUM_W - 1) {1'b0}}, total, 1'b0} - LEVEL_OFFSET;
+    end
+  endfunction
 
   // SET COUNTER
   reg  [SET_W-1:0] set_count_q;
@@ -283,7 +407,7 @@ module beq_adapt #(
   wire                  fast_below_up;
   wire                  fast_step;
   wire                  fast_after;
-  wire [  BEQ_MU_W-1:0] shift_next;
+  wire [  BEQ_MU_W-1:0] mu_next;
 
   assign restart_now = coef_reset | gear_restart;
   assign fast_count = restart_gear_q ? {BEQ_FAST_W{1'b0}} : fast_count_q;
@@ -292,7 +416,7 @@ module beq_adapt #(
   assign fast_below_up = (fast_count_up < fast_sets);
   assign fast_step = boundary_now & fast_below;
   assign fast_after = restart_now ? (fast_sets != {BEQ_FAST_W{1'b0}}) : fast_step ? fast_below_up : fast_below;
-  assign shift_next = fast_below ? ~mu_fast : ~mu_slow;  // 15 - mu
+  assign mu_next = fast_below ? mu_fast : mu_slow;
   assign slow_gear = restart_gear_q ? (fast_sets == {BEQ_FAST_W{1'b0}}) : slow_q;
 
   always @(posedge gclk or negedge rst_n) begin
@@ -322,19 +446,51 @@ module beq_adapt #(
     end
   end
 
-  // STEPS AND INTEGRATORS, EDGES N+10 AND N+11
-  // Every term of a count is +1 where the error bit and the other sign bit
-  // differ: the tap term is the negated product, and a level sign bit of 1 is
-  // positive. The shifted step is registered at n+10. The limits and mask
-  // reach the update cycle straight from their ports, so the whole part of
-  // the sum and both limit compares are formed for either carry out of the
-  // fraction, which then selects. The limits have whole-LSB fractions, so the
-  // clamp compares only the whole part.
-  localparam integer WHOLE_W = SUM_W - BEQ_ADAPT_FRAC;
-  localparam integer DIFF_W = WHOLE_W + 2;
+  // LIMIT COMPARES
+  // Room between a limit and integrator plus step, both whole parts. The
+  // sum with a carry c is above the limit where room - c < 0, and below it
+  // where room - c > 0.
+  function [DIFF_W-1:0] limit_room(input [WHOLE_W-1:0] limit, input [WHOLE_W-1:0] integ, input [WHOLE_W-1:0] step);
+    begin
+      limit_room = {{(DIFF_W - WHOLE_W) {limit[WHOLE_W-1]}}, limit} -
+          {{(DIFF_W - WHOLE_W) {integ[WHOLE_W-1]}}, integ} -
+          {{(DIFF_W - WHOLE_W) {step[WHOLE_W-1]}}, step};
+    end
+  endfunction
 
+  function exceeds(input [DIFF_W-1:0] room, input carry);
+    begin
+      exceeds = carry ? ($signed(room) < 1) : ($signed(room) < 0);
+    end
+  endfunction
+
+  function falls_short(input [DIFF_W-1:0] room, input carry);
+    begin
+      falls_short = carry ? ($signed(room) > 1) : ($signed(room) > 0);
+    end
+  endfunction
+
+  // Clamp of a value of the new set to the limits in force after a commit,
+  // upper limit first: bit 0 of the result says it was clamped.
+  function [BEQ_COEF_W:0] commit_clamp(input [WHOLE_W-1:0] value, input [WHOLE_W-1:0] lower, input [WHOLE_W-1:0] upper);
+    reg above;
+    reg below;
+    begin
+      above = $signed(value) > $signed(upper);
+      below = above ? ($signed(upper) < $signed(lower)) : ($signed(value) < $signed(lower));
+      commit_clamp = {
+        below ? lower[BEQ_COEF_W-1:0] : above ? upper[BEQ_COEF_W-1:0] : value[BEQ_COEF_W-1:0], above | below
+      };
+    end
+  endfunction
+
+  // COEFFICIENTS
+  // The step is registered at n+10 and the integrator at n+11. At a commit
+  // edge the new set is clamped to the limits that the edge loads. Those
+  // compares run beside the update's add: on the sum, on both limits in
+  // force (what an update clamp leaves) and on the value that a load, a
+  // masked boundary or a held coefficient gives.
   genvar index;
-  genvar member;
 
   wire [NCOEF-1:0] clamp_now;
 
@@ -357,90 +513,153 @@ module beq_adapt #(
         assign clamp_now[index] = 1'b0;
       end else begin : g_adapted
         localparam IS_SIGNED = (index != COEF_L);
+        localparam integer SHIFT = (index == COEF_L || index == COEF_H1) ? 0 : BEQ_TAP_GRAD_SHIFT;
 
         // step, edge n+10
-        wire [GROUPS-1:0] plus;
-        wire [COUNT_W-1:0] count;
-        wire signed [STEP_W-1:0] count_ext;
+        wire [BEQ_GRAD_W-1:0] gradient;
+        wire signed [BEQ_GRAD_W+BEQ_ADAPT_FRAC-1:0] scaled;
+        wire signed [STEP_W-1:0] step_now;
         reg [STEP_W-1:0] step_q;
 
         if (index == COEF_L) begin : g_level
-          assign plus = error_sign ^ current_sign;
+          assign gradient = level_sum(current_dec, error_sign);
         end else if (index == COEF_H1) begin : g_h1
-          assign plus = error_sign ^ previous_sign;
+          assign gradient = level_sum(previous_dec, error_sign);
         end else begin : g_tap
-          for (member = 0; member < GROUPS; member = member + 1) begin : g_member
-            assign plus[member] = error_sign[member] ^ xs_dfe[member*NTAPS+index];
+          localparam integer ENTRY = entry_of(index);
+          wire [GROUPS*X_W-1:0] samples;
+          for (group = 0; group < GROUPS; group = group + 1) begin : g_member
+            assign samples[group*X_W+:X_W] = row_q[(group*ENTRIES+ENTRY)*X_W+:X_W];
           end
+          assign gradient = tap_sum(samples, error_sign, sums_q[ENTRY*BEQ_GRAD_W+:BEQ_GRAD_W]);
         end
 
-        assign count = (ones(plus) << 1) - COUNT_OFFSET;
-        assign count_ext = {{(STEP_W - COUNT_W) {count[COUNT_W-1]}}, count};
+        // (u * 2^F) >>> (mu + G), the constant part of the shift first
+        assign scaled   = $signed({gradient, FRAC_ZERO}) >>> SHIFT;
+        assign step_now = scaled >>> mu_next;
 
         always @(posedge gclk) begin
-          step_q <= count_ext <<< shift_next;
+          step_q <= step_now;
         end
 
         // update, edge n+11
-        reg [INTEG_W-1:0] integ_q;
-        wire [BEQ_COEF_W-1:0] lower = limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W];
-        wire [BEQ_COEF_W-1:0] upper = limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W];
-        wire [SUM_W-1:0] step = {{(SUM_W - STEP_W) {step_q[STEP_W-1]}}, step_q};
-        wire [BEQ_ADAPT_FRAC:0] fraction = {1'b0, integ_q[BEQ_ADAPT_FRAC-1:0]} + {1'b0, step[BEQ_ADAPT_FRAC-1:0]};
-        wire carry = fraction[BEQ_ADAPT_FRAC];
-        wire signed [DIFF_W-1:0] integ_whole;
-        wire signed [DIFF_W-1:0] step_whole = {{(DIFF_W - WHOLE_W) {step[SUM_W-1]}}, step[SUM_W-1:BEQ_ADAPT_FRAC]};
-        wire signed [DIFF_W-1:0] lower_whole;
-        wire signed [DIFF_W-1:0] upper_whole;
-        wire [BEQ_COEF_W-1:0] whole_carry0;
-        wire [BEQ_COEF_W-1:0] whole_carry1;
-        wire signed [DIFF_W-1:0] room_upper;
-        wire signed [DIFF_W-1:0] room_lower;
-        wire crossed;
-        wire above;
-        wire below;
-        wire adapt;
-        wire [INTEG_W-1:0] clamped;
-        wire [INTEG_W-1:0] integ_new;
+        // The fraction is kept in two halves with the carry between them
+        // left pending for the next update, so no carry runs the whole
+        // fraction in one cycle. The value is whole + (high + pending) *
+        // 2^HALF + low, and high + pending never reaches 2^(F-HALF), so the
+        // whole part is exact. The whole part of the sum is formed for both
+        // carries into it, and every limit compare is taken from the room
+        // between the limit and the two addends, beside the fraction's add.
+        reg  [INTEG_W-1:0] integ_q;
+        reg                pending_q;
+        wire [WHOLE_W-1:0] lower;
+        wire [WHOLE_W-1:0] upper;
+        wire [WHOLE_W-1:0] lower_next;
+        wire [WHOLE_W-1:0] upper_next;
+        wire [WHOLE_W-1:0] integ_whole;
+        wire [WHOLE_W-1:0] step_whole = {{(SUM_W - STEP_W) {step_q[STEP_W-1]}}, step_q[STEP_W-1:BEQ_ADAPT_FRAC]};
 
         if (IS_SIGNED) begin : g_signed
-          assign integ_whole = {{(DIFF_W - BEQ_COEF_W) {integ_q[INTEG_W-1]}}, integ_q[INTEG_W-1-:BEQ_COEF_W]};
-          assign lower_whole = {{(DIFF_W - BEQ_COEF_W) {lower[BEQ_COEF_W-1]}}, lower};
-          assign upper_whole = {{(DIFF_W - BEQ_COEF_W) {upper[BEQ_COEF_W-1]}}, upper};
+          localparam integer PAD = WHOLE_W - BEQ_COEF_W;
+          wire [BEQ_COEF_W-1:0] field_lower = limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W];
+          wire [BEQ_COEF_W-1:0] field_upper = limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W];
+          wire [BEQ_COEF_W-1:0] field_lower_next = next_lower[BEQ_COEF_W*index+:BEQ_COEF_W];
+          wire [BEQ_COEF_W-1:0] field_upper_next = next_upper[BEQ_COEF_W*index+:BEQ_COEF_W];
+          assign lower       = {{PAD{field_lower[BEQ_COEF_W-1]}}, field_lower};
+          assign upper       = {{PAD{field_upper[BEQ_COEF_W-1]}}, field_upper};
+          assign lower_next  = {{PAD{field_lower_next[BEQ_COEF_W-1]}}, field_lower_next};
+          assign upper_next  = {{PAD{field_upper_next[BEQ_COEF_W-1]}}, field_upper_next};
+          assign integ_whole = {{PAD{integ_q[INTEG_W-1]}}, integ_q[INTEG_W-1:BEQ_ADAPT_FRAC]};
         end else begin : g_unsigned
-          assign integ_whole = {{(DIFF_W - BEQ_COEF_W) {1'b0}}, integ_q[INTEG_W-1-:BEQ_COEF_W]};
-          assign lower_whole = {{(DIFF_W - BEQ_COEF_W) {1'b0}}, lower};
-          assign upper_whole = {{(DIFF_W - BEQ_COEF_W) {1'b0}}, upper};
+          localparam integer PAD = WHOLE_W - BEQ_COEF_W;
+          assign lower       = {{PAD{1'b0}}, limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W]};
+          assign upper       = {{PAD{1'b0}}, limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W]};
+          assign lower_next  = {{PAD{1'b0}}, next_lower[BEQ_COEF_W*index+:BEQ_COEF_W]};
+          assign upper_next  = {{PAD{1'b0}}, next_upper[BEQ_COEF_W*index+:BEQ_COEF_W]};
+          assign integ_whole = {{PAD{1'b0}}, integ_q[INTEG_W-1:BEQ_ADAPT_FRAC]};
         end
 
-        // The whole part of the sum is integ_whole + step_whole + carry.
-        assign whole_carry0 = integ_q[INTEG_W-1-:BEQ_COEF_W] + step[BEQ_ADAPT_FRAC+:BEQ_COEF_W];
-        assign whole_carry1 = whole_carry0 + 1'b1;
-        assign room_upper = upper_whole - integ_whole - step_whole;
-        assign room_lower = integ_whole + step_whole - lower_whole;
-        assign crossed = upper_whole < lower_whole;
-        assign above = carry ? (room_upper < 1) : (room_upper < 0);
-        assign below = carry ? (room_lower < -1) : (room_lower < 0);
+        wire [HALF:0] low_sum = {1'b0, integ_q[HALF-1:0]} + {1'b0, step_q[HALF-1:0]};
+        wire [HIGH_W:0] high_sum = {1'b0, integ_q[BEQ_ADAPT_FRAC-1:HALF]} +
+            {1'b0, step_q[BEQ_ADAPT_FRAC-1:HALF]} + {{HIGH_W{1'b0}}, pending_q};
+        wire wrap = (&high_sum[HIGH_W-1:0]) & low_sum[HALF];
+        wire carry = high_sum[HIGH_W] | wrap;
+        wire [BEQ_ADAPT_FRAC-1:0] fraction = {wrap ? {HIGH_W{1'b0}} : high_sum[HIGH_W-1:0], low_sum[HALF-1:0]};
+        wire pending_new = low_sum[HALF] & ~wrap;
+        wire [BEQ_COEF_W-1:0] whole_carry0 = integ_whole[BEQ_COEF_W-1:0] + step_whole[BEQ_COEF_W-1:0];
+        wire [BEQ_COEF_W-1:0] whole_carry1 = integ_whole[BEQ_COEF_W-1:0] + step_whole[BEQ_COEF_W-1:0] + 1'b1;
+        wire [BEQ_COEF_W-1:0] sum_whole = carry ? whole_carry1 : whole_carry0;
 
-        // The upper limit applies first, so the lower one wins where they cross.
-        assign clamped = (above && crossed) || (!above && below) ? {lower, FRAC_ZERO} :
-            above ? {upper, FRAC_ONES} :
-            {carry ? whole_carry1 : whole_carry0, fraction[BEQ_ADAPT_FRAC-1:0]};
-        assign adapt = update & ~mask[index];
-        assign integ_new = adapt ? clamped : integ_q;
-        assign clamp_now[index] = adapt & ~load[index] & (above | below);
+        wire [DIFF_W-1:0] room_upper = limit_room(upper, integ_whole, step_whole);
+        wire [DIFF_W-1:0] room_lower = limit_room(lower, integ_whole, step_whole);
+        wire [DIFF_W-1:0] room_upper_next = limit_room(upper_next, integ_whole, step_whole);
+        wire [DIFF_W-1:0] room_lower_next = limit_room(lower_next, integ_whole, step_whole);
+
+        // Update clamp to the limits in force, the upper limit first.
+        wire crossed = $signed(upper) < $signed(lower);
+        wire crossed_next = $signed(upper_next) < $signed(lower_next);
+        wire above = exceeds(room_upper, carry);
+        wire below = above ? crossed : falls_short(room_lower, carry);
+        wire updated = update & ~mask[index];
+        wire [INTEG_W-1:0] clamped = below ? {lower[BEQ_COEF_W-1:0], FRAC_ZERO} :
+            above ? {upper[BEQ_COEF_W-1:0], FRAC_ONES} :
+            {sum_whole, fraction};
+        wire [INTEG_W-1:0] integ_new = updated ? clamped : integ_q;
+        wire pending_next = updated ? pending_new & ~above & ~below : pending_q;
+
+        // The sum against the limits after a commit.
+        wire sum_above = exceeds(room_upper_next, carry);
+        wire sum_below = sum_above ? crossed_next : falls_short(room_lower_next, carry);
+        wire [BEQ_COEF_W:0] sum_clamp = {
+          sum_below ? lower_next[BEQ_COEF_W-1:0] : sum_above ? upper_next[BEQ_COEF_W-1:0] : sum_whole,
+          sum_above | sum_below
+        };
+
+        // The set's value: a load, the integrator at a boundary, or held.
+        // Only an updated coefficient at a boundary waits for the sum.
+        wire late = boundary_now & updated & ~load[index];
+        wire [WHOLE_W-1:0] early_value;
+
+        if (IS_SIGNED) begin : g_early_signed
+          wire [BEQ_COEF_W-1:0] early_field = load[index] ? value : boundary_now ?
+              integ_q[INTEG_W-1-:BEQ_COEF_W] : active_q;
+          assign early_value = {{(WHOLE_W - BEQ_COEF_W) {early_field[BEQ_COEF_W-1]}}, early_field};
+        end else begin : g_early_unsigned
+          wire [BEQ_COEF_W-1:0] early_field = load[index] ? value : boundary_now ?
+              integ_q[INTEG_W-1-:BEQ_COEF_W] : active_q;
+          assign early_value = {{(WHOLE_W - BEQ_COEF_W) {1'b0}}, early_field};
+        end
+
+        wire [BEQ_COEF_W:0] early_clamp = commit_clamp(early_value, lower_next, upper_next);
+        wire [BEQ_COEF_W:0] upper_clamp = commit_clamp(upper, lower_next, upper_next);
+        wire [BEQ_COEF_W:0] lower_clamp = commit_clamp(lower, lower_next, upper_next);
+        wire [BEQ_COEF_W:0] late_clamp = below ? lower_clamp : above ? upper_clamp : sum_clamp;
+        wire [BEQ_COEF_W:0] set_clamp = late ? late_clamp : early_clamp;
+        wire [BEQ_COEF_W-1:0] set_value = late ? integ_new[INTEG_W-1-:BEQ_COEF_W] : early_value[BEQ_COEF_W-1:0];
+        wire set_clamped = commit & set_clamp[0];
+
+        assign clamp_now[index] = (updated & ~load[index] & (above | below)) | set_clamped;
 
         always @(posedge gclk or negedge rst_n) begin
           if (!rst_n) begin
-            integ_q  <= {RESET_VALUE, FRAC_ZERO};
-            active_q <= RESET_VALUE;
-          end else if (load[index]) begin
-            integ_q  <= {value, FRAC_ZERO};
-            active_q <= value;
+            integ_q   <= {RESET_VALUE, FRAC_ZERO};
+            pending_q <= 1'b0;
+            active_q  <= RESET_VALUE;
           end else begin
-            integ_q <= integ_new;
-            if (boundary_now) begin
-              active_q <= integ_new[INTEG_W-1-:BEQ_COEF_W];
+            if (set_clamped) begin
+              integ_q   <= {set_clamp[BEQ_COEF_W:1], FRAC_ZERO};
+              pending_q <= 1'b0;
+              active_q  <= set_clamp[BEQ_COEF_W:1];
+            end else if (load[index]) begin
+              integ_q   <= {value, FRAC_ZERO};
+              pending_q <= 1'b0;
+              active_q  <= value;
+            end else begin
+              integ_q   <= integ_new;
+              pending_q <= pending_next;
+              if (boundary_now) begin
+                active_q <= set_value;
+              end
             end
           end
         end
@@ -462,7 +681,7 @@ module beq_adapt #(
     end else begin
       clamp      <= clamp_now;
       boundary   <= boundary_now;
-      restart    <= load_now;
+      restart    <= commit;
       adapting_q <= adapt_enable & ~adapt_freeze;
     end
   end

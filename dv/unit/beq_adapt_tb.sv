@@ -10,7 +10,9 @@ module beq_adapt_tb;
   localparam int MAIN = 2;
   localparam int COEF_L = NTAPS;
   localparam int COEF_H1 = NTAPS + 1;
-  localparam int FRAC = 15;
+  localparam int FRAC = 20;  // integrator bits below the coefficient
+  localparam int TAP_SHIFT = 5;  // tap updates scaled down against L and h1
+  localparam int W = 10;  // coefficient slot
   localparam int DFE_LATENCY = 9;
   localparam int UPDATE_LATENCY = 11;
   localparam int GATE_BOUND = 12;
@@ -30,17 +32,20 @@ module beq_adapt_tb;
   logic [         15:0] fast_sets;
   logic                 gear_restart;
   logic [    NCOEF-1:0] mask;
-  logic [  8*NCOEF-1:0] limit_lower;
-  logic [  8*NCOEF-1:0] limit_upper;
+  logic [  W*NCOEF-1:0] limit_lower;
+  logic [  W*NCOEF-1:0] limit_upper;
+  logic [  W*NCOEF-1:0] next_lower;
+  logic [  W*NCOEF-1:0] next_upper;
+  logic                 commit;
   logic [    NCOEF-1:0] load;
-  logic [  8*NCOEF-1:0] load_value;
+  logic [  W*NCOEF-1:0] load_value;
   logic                 coef_reset;
   logic [  2*LANES-1:0] dfe_dec;
   logic [    LANES-1:0] dfe_esign;
   logic                 dfe_valid;
   logic [          3:0] dfe_phase;
   logic [          1:0] dfe_prior;
-  wire  [  8*NCOEF-1:0] coef;
+  wire  [  W*NCOEF-1:0] coef;
   wire  [    NCOEF-1:0] clamp;
   wire                  boundary;
   wire                  restart;
@@ -69,6 +74,9 @@ module beq_adapt_tb;
       .mask        (mask),
       .limit_lower (limit_lower),
       .limit_upper (limit_upper),
+      .next_lower  (next_lower),
+      .next_upper  (next_upper),
+      .commit      (commit),
       .load        (load),
       .load_value  (load_value),
       .coef_reset  (coef_reset),
@@ -111,6 +119,14 @@ module beq_adapt_tb;
   int load_meets_update = 0;
   int load_meets_boundary = 0;
   int coef_resets = 0;
+  int limit_commits = 0;
+  int commit_clamps_loaded = 0;
+  int commit_clamps_held = 0;
+  int commit_clamps_boundary = 0;
+  int commit_clamps_reset = 0;
+  int phase14_next = 0;
+  int phase15_next = 0;
+  int phase15_next_invalid = 0;
   int freeze_rises_mid_set = 0;
   int freeze_falls_mid_set = 0;
   int quiet_cycles = 0;
@@ -119,6 +135,7 @@ module beq_adapt_tb;
   int boundaries_seen = 0;
 
   int esign_bias = 0;  // 0 random, 1 all negative errors, 2 all positive
+  int sample_span = 64;  // samples drawn from -span to span-1
 
   // REFERENCE MODEL
   // The rules of the specification, one edge at a time, on the words and
@@ -128,7 +145,7 @@ module beq_adapt_tb;
     bit valid;
     bit adapt;
     int phase;
-    bit sign[LANES];
+    int x[LANES];
     bit [1:0] dec[LANES];
     bit esign[LANES];
     bit [1:0] prior;
@@ -152,18 +169,39 @@ module beq_adapt_tb;
   bit expect_restart;
   bit expect_adapting;
 
-  function automatic bit [7:0] reset_value(input int index);
-    if (index == MAIN) return 8'd64;
-    if (index == COEF_L) return 8'd32;
-    return 8'd0;
+  // Limits in force and the pending (written) ones, as the registers hold them
+  int lower_in_force[NCOEF];
+  int upper_in_force[NCOEF];
+  int lower_pending[NCOEF];
+  int upper_pending[NCOEF];
+
+  function automatic int reset_value(input int index);
+    if (index == MAIN) return 256;
+    if (index == COEF_L) return 128;
+    return 0;
   endfunction
 
-  function automatic longint field(input bit [7:0] bits, input int index);
-    if (index == COEF_L) return longint'(bits);
-    return longint'($signed(bits));
+  function automatic int reset_lower(input int index);
+    if (index == COEF_L) return 0;
+    if (index == COEF_H1) return -128;
+    return -512;
   endfunction
 
-  function automatic bit x_sign(input longint word, input int lane);
+  function automatic int reset_upper(input int index);
+    if (index == COEF_L) return 1023;
+    if (index == COEF_H1) return 127;
+    return 511;
+  endfunction
+
+  // A value in its coefficient's own format: L unsigned 10 bits, taps
+  // signed 10 bits, h1 signed 8 bits.
+  function automatic int wrap_value(input int value, input int index);
+    if (index == COEF_L) return value & 1023;
+    if (index == COEF_H1) return ((value + 128) & 255) - 128;
+    return ((value + 512) & 1023) - 512;
+  endfunction
+
+  function automatic int x_value(input longint word, input int lane);
     longint target;
     int slot;
     target = word;
@@ -175,10 +213,14 @@ module beq_adapt_tb;
       lane -= LANES;
       target++;
     end
-    if (target < first_word) return 1'b0;
+    if (target < first_word) return 0;
     slot = int'(target % RING);
-    if (!words[slot].seen || !words[slot].valid) return 1'b0;
-    return words[slot].sign[lane];
+    if (!words[slot].seen || !words[slot].valid) return 0;
+    return words[slot].x[lane];
+  endfunction
+
+  function automatic int amplitude(input bit [1:0] level);
+    return 2 * int'(level) - 3;
   endfunction
 
   task automatic model_reset();
@@ -188,7 +230,11 @@ module beq_adapt_tb;
     last_adapt_word = -1000;
     for (int index = 0; index < NCOEF; index++) begin
       active[index] = reset_value(index);
-      integ[index]  = field(reset_value(index), index) <<< FRAC;
+      integ[index]  = longint'(reset_value(index)) <<< FRAC;
+      lower_in_force[index] = reset_lower(index);
+      upper_in_force[index] = reset_upper(index);
+      lower_pending[index] = reset_lower(index);
+      upper_pending[index] = reset_upper(index);
     end
     set_count = 0;
     fast_count = 0;
@@ -221,7 +267,7 @@ module beq_adapt_tb;
     word.phase = valid_count % 16;
     word.prior = last_dec;
     for (int lane = 0; lane < LANES; lane++) begin
-      word.sign[lane] = adc_data[7*lane+6];
+      word.x[lane] = int'($signed(adc_data[7*lane+:7]));
       word.dec[lane] = 2'($urandom_range(3, 0));
       word.esign[lane] = (esign_bias == 0) ? 1'($urandom_range(1, 0)) : (esign_bias == 1);
     end
@@ -247,6 +293,13 @@ module beq_adapt_tb;
       update_next = ahead.seen && ahead.adapt;
     end
 
+    // The regressors of the last lanes reach lanes 0 and 1 of the next word.
+    if (update && old.phase == 14) phase14_next++;
+    if (update && old.phase == 15) begin
+      if (x_value(update_word, LANES) != 0 || x_value(update_word, LANES + 1) != 0) phase15_next++;
+      else phase15_next_invalid++;
+    end
+
     mu = step_mu;
     at_boundary = update && (set_count + 1 >= (1 << u_log2));
     clamped = '0;
@@ -254,33 +307,31 @@ module beq_adapt_tb;
       next_integ[index] = integ[index];
       if (index == MAIN || !update || mask[index]) continue;
       begin
-        longint count;
+        longint sum;
         longint upper;
         longint lower;
         longint value;
-        count = 0;
+        int shift;
+        sum = 0;
         for (int group = 0; group < GROUPS; group++) begin
           int lane;
           int se;
-          int other;
           lane = 16 * group + old.phase;
           se = old.esign[lane] ? -1 : 1;
           if (index == COEF_L) begin
-            other = (old.dec[lane] >= 2) ? 1 : -1;
-            count += se * other;
+            sum += se * amplitude(old.dec[lane]);
           end else if (index == COEF_H1) begin
             bit [1:0] previous;
             previous = (lane == 0) ? old.prior : old.dec[lane-1];
-            other = (previous >= 2) ? 1 : -1;
-            count += se * other;
+            sum += se * amplitude(previous);
           end else begin
-            other = x_sign(update_word, lane - (index - 2)) ? -1 : 1;
-            count += -se * other;
+            sum += -se * x_value(update_word, lane - (index - 2));
           end
         end
-        value = integ[index] + count * (longint'(1) << (FRAC - mu));
-        upper = field(limit_upper[8*index+:8], index) * (1 << FRAC) + (1 << FRAC) - 1;
-        lower = field(limit_lower[8*index+:8], index) * (1 << FRAC);
+        shift = mu + ((index == COEF_L || index == COEF_H1) ? 0 : TAP_SHIFT);
+        value = integ[index] + ((sum <<< FRAC) >>> shift);
+        upper = longint'(upper_in_force[index]) * (longint'(1) << FRAC) + (longint'(1) << FRAC) - 1;
+        lower = longint'(lower_in_force[index]) * (longint'(1) << FRAC);
         if (value > upper) begin
           value = upper;
           clamped[index] = 1'b1;
@@ -314,13 +365,45 @@ module beq_adapt_tb;
     // integrators and active set; a load wins
     for (int index = 0; index < NCOEF; index++) begin
       if (load[index]) begin
-        active[index] = load_value[8*index+:8];
-        integ[index]  = field(load_value[8*index+:8], index) <<< FRAC;
+        active[index] = wrap_value(int'(load_value[W*index+:W]), index);
+        integ[index]  = longint'(active[index]) <<< FRAC;
         clamped[index] = 1'b0;
       end else if (index != MAIN) begin
         integ[index] = next_integ[index];
-        if (at_boundary) active[index] = int'((next_integ[index] >>> FRAC) & 255);
+        if (at_boundary) active[index] = int'(next_integ[index] >>> FRAC);
       end
+    end
+
+    // A commit or coefficient reset loads the written limits and clamps
+    // the new set to them.
+    if (commit) begin
+      for (int index = 0; index < NCOEF; index++) begin
+        int value;
+        bit moved;
+        if (index == MAIN) continue;
+        lower_in_force[index] = lower_pending[index];
+        upper_in_force[index] = upper_pending[index];
+        value = active[index];
+        moved = 1'b0;
+        if (value > upper_in_force[index]) begin
+          value = upper_in_force[index];
+          moved = 1'b1;
+        end
+        if (value < lower_in_force[index]) begin
+          value = lower_in_force[index];
+          moved = 1'b1;
+        end
+        if (moved) begin
+          active[index] = value;
+          integ[index] = longint'(value) <<< FRAC;
+          clamped[index] = 1'b1;
+          if (coef_reset) commit_clamps_reset++;
+          else if (load[index]) commit_clamps_loaded++;
+          else if (at_boundary && !mask[index]) commit_clamps_boundary++;
+          else commit_clamps_held++;
+        end
+      end
+      if (load == '0) limit_commits++;
     end
 
     // counters
@@ -351,15 +434,16 @@ module beq_adapt_tb;
 
     expect_clamp = clamped;
     expect_boundary = at_boundary;
-    expect_restart = (|load) || coef_reset;
+    expect_restart = commit;
     expect_adapting = adapt_enable && !adapt_freeze;
   endtask
 
   // OUTPUT CHECK, AFTER EACH EDGE
   task automatic check_outputs();
     for (int index = 0; index < NCOEF; index++) begin
-      if (coef[8*index+:8] !== active[index][7:0])
-        fail($sformatf("coefficient %0d is %0d, expected %0d", index, coef[8*index+:8], active[index]));
+      if (coef[W*index+:W] !== W'(active[index]))
+        fail($sformatf("coefficient %0d is %0d, expected %0d", index, $signed(coef[W*index+:W]),
+                       active[index]));
     end
     if (clamp !== expect_clamp) fail($sformatf("clamp %b, expected %b", clamp, expect_clamp));
     if (boundary !== expect_boundary) fail($sformatf("boundary %b, expected %b", boundary, expect_boundary));
@@ -371,11 +455,11 @@ module beq_adapt_tb;
 
   // GATE CHECK
   // Sampled before each edge: no adaptation word among the last twelve and
-  // none now, and no load, must leave every update-path clock off.
+  // none now, and no commit, must leave every update-path clock off.
   bit gate_quiet = 1'b0;
 
   assert property (@(posedge clk) disable iff (!rst_n) gate_quiet |-> !gate_enable)
-  else fail("update-path gate open with nothing in flight and no load");
+  else fail("update-path gate open with nothing in flight and no commit");
 
   // STIMULUS STATE
   int gap = 0;
@@ -387,27 +471,38 @@ module beq_adapt_tb;
   bit [3:0] next_mu_slow;
   bit [15:0] next_fast_sets;
 
+  // Limit slots as the registers drive them, h1 sign-extended from 8 bits.
+  task automatic drive_limits();
+    for (int index = 0; index < NCOEF; index++) begin
+      limit_lower[W*index+:W] = W'(lower_in_force[index]);
+      limit_upper[W*index+:W] = W'(upper_in_force[index]);
+      next_lower[W*index+:W]  = W'(lower_pending[index]);
+      next_upper[W*index+:W]  = W'(upper_pending[index]);
+    end
+  endtask
+
+  // A LIMIT write: the pending limits change, those in force wait for a commit.
   task automatic random_limits(input int index);
     int low;
     int high;
-    int span;
-    span = (index == COEF_L) ? 256 : 128;
+    int middle;
+    middle = (index == COEF_L) ? 128 : (index == COEF_H1) ? 0 : 0;
     case ($urandom_range(5, 0))
       0: begin
-        low  = -span / 2 * int'(index != COEF_L);
-        high = low + span - 1;
+        low  = reset_lower(index);
+        high = reset_upper(index);
       end
       1: begin  // crossed
-        high = int'($urandom_range(40, 0)) - 20 + int'(index == COEF_L) * 60;
+        high = middle + int'($urandom_range(40, 0)) - 20;
         low  = high + 1 + int'($urandom_range(10, 0));
       end
       default: begin  // narrow, around the middle of the range
-        low  = int'($urandom_range(30, 0)) - 20 + int'(index == COEF_L) * 30;
+        low  = middle + int'($urandom_range(30, 0)) - 20;
         high = low + int'($urandom_range(12, 0));
       end
     endcase
-    limit_lower[8*index+:8] = low[7:0];
-    limit_upper[8*index+:8] = high[7:0];
+    lower_pending[index] = wrap_value(low, index);
+    upper_pending[index] = wrap_value(high, index);
   endtask
 
   task automatic new_segment(input int segment);
@@ -419,6 +514,7 @@ module beq_adapt_tb;
     test_en = ($urandom_range(4, 0) == 0);
     esign_bias = $urandom_range(2, 0);
     if ($urandom_range(1, 0) == 0) esign_bias = 0;
+    sample_span = ($urandom_range(2, 0) == 0) ? 4 : 64;
     valid_percent = ($urandom_range(3, 0) == 0) ? 60 : 95;
     freeze_rate = ($urandom_range(1, 0) == 0) ? 80 : 400;
     commit_rate = ($urandom_range(1, 0) == 0) ? 30 : 150;
@@ -426,8 +522,8 @@ module beq_adapt_tb;
     for (int index = 0; index < NCOEF; index++) random_limits(index);
     if ($urandom_range(2, 0) == 0) begin
       for (int index = 0; index < NCOEF; index++) begin
-        limit_lower[8*index+:8] = (index == COEF_L) ? 8'h00 : 8'h80;
-        limit_upper[8*index+:8] = (index == COEF_L) ? 8'hFF : 8'h7F;
+        lower_pending[index] = reset_lower(index);
+        upper_pending[index] = reset_upper(index);
       end
     end
   endtask
@@ -444,7 +540,8 @@ module beq_adapt_tb;
       valid = 1'b1;
     end
     adc_valid = valid;
-    for (int lane = 0; lane < LANES; lane++) adc_data[7*lane+:7] = 7'($urandom());
+    for (int lane = 0; lane < LANES; lane++)
+      adc_data[7*lane+:7] = 7'(int'($urandom_range(2 * sample_span - 1, 0)) - sample_span);
   endtask
 
   // The DFE registers word n at edge n + 9, so after edge m the port carries
@@ -478,8 +575,9 @@ module beq_adapt_tb;
     bit was_frozen;
     gear_restart = 1'b0;
     load = '0;
+    commit = 1'b0;
     coef_reset = 1'b0;
-    load_value = {(8 * NCOEF) {1'b0}};
+    load_value = {(W * NCOEF) {1'b0}};
 
     // freeze, counted where it meets a set in progress
     was_frozen = adapt_freeze;
@@ -488,7 +586,7 @@ module beq_adapt_tb;
     if (adapt_enable && set_count > 0 && !adapt_freeze && was_frozen) freeze_falls_mid_set++;
     if ($urandom_range(499, 0) == 0) adapt_enable = ~adapt_enable;
     if ($urandom_range(699, 0) == 0) mask = NCOEF'($urandom());
-    if ($urandom_range(399, 0) == 0) random_limits($urandom_range(NCOEF - 1, 0));
+    if ($urandom_range(199, 0) == 0) random_limits($urandom_range(NCOEF - 1, 0));
     if ($urandom_range(999, 0) == 0) u_log2 = 3'($urandom_range(7, 0));
 
     // ADAPT_GEAR write; the new values are seen from the next cycle
@@ -500,18 +598,25 @@ module beq_adapt_tb;
       next_fast_sets = ($urandom_range(3, 0) == 0) ? 16'd0 : 16'($urandom_range(12, 1));
     end
 
-    // commit of random written coefficients, or a coefficient reset
+    // commit of random written coefficients, or of limits alone, or a
+    // coefficient reset
     if ($urandom_range(commit_rate - 1, 0) == 0) begin
-      load = NCOEF'($urandom());
-      if (load == '0) load[$urandom_range(NCOEF - 1, 0)] = 1'b1;
-      for (int index = 0; index < NCOEF; index++) load_value[8*index+:8] = 8'($urandom());
+      commit = 1'b1;
+      if ($urandom_range(4, 0) != 0) begin
+        load = NCOEF'($urandom());
+        if (load == '0) load[$urandom_range(NCOEF - 1, 0)] = 1'b1;
+      end
+      for (int index = 0; index < NCOEF; index++)
+        load_value[W*index+:W] = W'(wrap_value(int'($urandom()), index));
     end
     if ($urandom_range(999, 0) == 0) begin
+      commit = 1'b1;
       coef_reset = 1'b1;
       load = '1;
-      for (int index = 0; index < NCOEF; index++) load_value[8*index+:8] = reset_value(index);
+      for (int index = 0; index < NCOEF; index++) load_value[W*index+:W] = W'(reset_value(index));
       coef_resets++;
     end
+    drive_limits();
   endtask
 
   // A gear write lands in its registers at its own edge, like a flop.
@@ -527,7 +632,7 @@ module beq_adapt_tb;
   task automatic quiet_flag();
     bit word_now;
     word_now = adc_valid && adapt_enable && !adapt_freeze;
-    gate_quiet = !word_now && load == '0 && !coef_reset && (cycle + 1 - last_adapt_word > GATE_BOUND);
+    gate_quiet = !word_now && !commit && (cycle + 1 - last_adapt_word > GATE_BOUND);
     if (gate_quiet) quiet_cycles++;
     if (adapt_freeze) begin
       frozen_cycles++;
@@ -535,7 +640,7 @@ module beq_adapt_tb;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && adapt_freeze && load == '0 && !coef_reset && gate_quiet && gate_enable) frozen_gate_cycles++;
+    if (rst_n && adapt_freeze && !commit && gate_quiet && gate_enable) frozen_gate_cycles++;
   end
 
   // RESET IN MID-TRAFFIC
@@ -544,10 +649,12 @@ module beq_adapt_tb;
     adc_valid = 1'b0;
     dfe_valid = 1'b0;
     load = '0;
+    commit = 1'b0;
     coef_reset = 1'b0;
     gear_restart = 1'b0;
     gate_quiet = 1'b0;
     model_reset();
+    drive_limits();
     repeat (cycles) begin
       @(posedge clk);
       cycle++;
@@ -576,6 +683,9 @@ module beq_adapt_tb;
     mask = '0;
     limit_lower = '0;
     limit_upper = '0;
+    next_lower = '0;
+    next_upper = '0;
+    commit = 1'b0;
     load = '0;
     load_value = '0;
     coef_reset = 1'b0;
@@ -586,10 +696,6 @@ module beq_adapt_tb;
     dfe_prior = 2'd0;
     first_word = 0;
     for (int value = 0; value < 8; value++) hits_u[value] = 0;
-    for (int index = 0; index < NCOEF; index++) begin
-      limit_lower[8*index+:8] = (index == COEF_L) ? 8'h00 : 8'h80;
-      limit_upper[8*index+:8] = (index == COEF_L) ? 8'hFF : 8'h7F;
-    end
     @(negedge clk);
     apply_reset(3);
 
@@ -635,6 +741,7 @@ module beq_adapt_tb;
       adapt_enable = 1'b0;
       adc_valid = 1'b0;
       load = '0;
+      commit = 1'b0;
       coef_reset = 1'b0;
       gear_restart = 1'b0;
       drive_dfe();
@@ -654,6 +761,11 @@ module beq_adapt_tb;
              coef_resets, freeze_rises_mid_set, freeze_falls_mid_set, quiet_cycles);
     $display("frozen cycles %0d, gate open in %0d of them with nothing in flight", frozen_cycles,
              frozen_gate_cycles);
+    $display("commits of limits alone %0d; commit clamps loaded %0d held %0d boundary %0d reset %0d",
+             limit_commits, commit_clamps_loaded, commit_clamps_held, commit_clamps_boundary,
+             commit_clamps_reset);
+    $display("updates at phase 14 %0d, at phase 15 with the next word's lanes %0d and with zeros %0d",
+             phase14_next, phase15_next, phase15_next_invalid);
     if (hits_u[0] == 0 || hits_u[3] == 0 || hits_u[7] == 0) fail("a set size was not covered");
     if (fast_updates == 0 || slow_updates == 0 || gear_switches == 0) fail("gears not covered");
     if (gear_writes_ahead_flip == 0 || gear_writes_at_update == 0) fail("gear write next to an update not covered");
@@ -664,6 +776,11 @@ module beq_adapt_tb;
     if (coef_resets == 0) fail("no coefficient reset");
     if (freeze_rises_mid_set == 0 || freeze_falls_mid_set == 0) fail("freeze not covered mid-set");
     if (quiet_cycles == 0) fail("the gate was never checked");
+    if (limit_commits == 0) fail("no commit of limits alone");
+    if (commit_clamps_loaded == 0 || commit_clamps_held == 0 || commit_clamps_boundary == 0)
+      fail("commit clamps not covered");
+    if (phase14_next == 0 || phase15_next == 0 || phase15_next_invalid == 0)
+      fail("updates at phases 14 and 15 not covered");
     errors += dut.u_checker.errors;
     if (errors == 0) $display("TEST %s PASSED", test_name);
     else $display("TEST %s FAILED (%0d errors)", test_name, errors);
