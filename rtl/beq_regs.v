@@ -6,58 +6,52 @@ module beq_regs #(
     parameter integer NTAPS    = FFE_POST + 3,
     parameter integer NCOEF    = NTAPS + 2
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    // APB3
-    input  wire               psel,
-    input  wire               penable,
-    input  wire               pwrite,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [       11:0] paddr,          // byte address, bits [1:0] ignored
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [       31:0] pwdata,
-    output wire [       31:0] prdata,
-    output wire               pready,
-    output wire               pslverr,
-    output reg                irq,
-    // datapath control
-    output wire               thr_enable,
-    output wire               mode_request,
-    // adaptation control
-    output wire               adapt_enable,
-    output wire [        2:0] u_log2,
-    output wire [        3:0] mu_fast,
-    output wire [        3:0] mu_slow,
-    output wire [       15:0] fast_sets,
-    output wire               gear_restart,   // ADAPT_GEAR write at this edge
-    output wire [  NCOEF-1:0] mask,
-    output wire [8*NCOEF-1:0] limit_lower,
-    output wire [8*NCOEF-1:0] limit_upper,
-    output wire [  NCOEF-1:0] load,           // COMMIT write at this edge
-    output wire [8*NCOEF-1:0] load_value,
-    output wire               coef_reset,
-    // monitor control
-    output wire               mon_enable,
-    output wire [        3:0] win_log2,
-    output wire [        3:0] period_log2,
-    output wire [       31:0] mse_threshold,
-    output wire [       15:0] settle_sets,
-    // adaptation status
-    input  wire [8*NCOEF-1:0] coef,
-    input  wire [  NCOEF-1:0] clamp,
-    input  wire               adapting,
-    input  wire               slow_gear,
-    // monitor status
-    input  wire [       31:0] mse,
-    input  wire [       31:0] disagree,
-    input  wire [       15:0] windows,
-    input  wire               settled,
-    input  wire               settled_event,
-    input  wire               mse_event,
-    // output select status
-    input  wire               mode_in_use,
-    input  wire               switch_busy,
-    input  wire               drop_word
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    thr_enable,
+    mode_request,
+    adapt_enable,
+    u_log2,
+    mu_fast,
+    mu_slow,
+    fast_sets,
+    gear_restart,
+    mask,
+    limit_lower,
+    limit_upper,
+    next_lower,
+    next_upper,
+    commit,
+    load,
+    load_value,
+    coef_reset,
+    mon_enable,
+    win_log2,
+    period_log2,
+    mse_threshold,
+    settle_sets,
+    coef,
+    clamp,
+    adapting,
+    slow_gear,
+    mse,
+    disagree,
+    windows,
+    settled,
+    settled_event,
+    mse_event,
+    mode_in_use,
+    switch_busy,
+    drop_word
 );
 
   // Not every shared constant is used here.
@@ -65,6 +59,71 @@ module beq_regs #(
   `include "beq_defs.vh"
   `include "beq_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer COEFS_W = BEQ_COEF_W * NCOEF;
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB3
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BEQ_APB_ADDR_W-1:0] paddr;  // byte address, bits [1:0] ignored
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BEQ_APB_DATA_W-1:0] pwdata;
+  output wire [BEQ_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output reg irq;
+
+  // datapath control
+  output wire thr_enable;
+  output wire mode_request;
+
+  // adaptation control
+  output wire adapt_enable;
+  output wire [BEQ_U_LOG2_W-1:0] u_log2;
+  output wire [BEQ_MU_W-1:0] mu_fast;
+  output wire [BEQ_MU_W-1:0] mu_slow;
+  output wire [BEQ_FAST_W-1:0] fast_sets;
+  output wire gear_restart;  // ADAPT_GEAR write at this edge
+  output wire [NCOEF-1:0] mask;
+  output wire [COEFS_W-1:0] limit_lower;  // limits in force
+  output wire [COEFS_W-1:0] limit_upper;
+  output wire [COEFS_W-1:0] next_lower;  // limits in force after a commit at this edge
+  output wire [COEFS_W-1:0] next_upper;
+  output wire commit;  // commit or coefficient reset at this edge
+  output wire [NCOEF-1:0] load;
+  output wire [COEFS_W-1:0] load_value;
+  output wire coef_reset;
+
+  // monitor control
+  output wire mon_enable;
+  output wire [BEQ_WIN_W-1:0] win_log2;
+  output wire [BEQ_WIN_W-1:0] period_log2;
+  output wire [BEQ_MSE_W-1:0] mse_threshold;
+  output wire [BEQ_SETTLE_W-1:0] settle_sets;
+
+  // adaptation status
+  input wire [COEFS_W-1:0] coef;
+  input wire [NCOEF-1:0] clamp;
+  input wire adapting;
+  input wire slow_gear;
+
+  // monitor status
+  input wire [BEQ_MSE_W-1:0] mse;
+  input wire [BEQ_MSE_W-1:0] disagree;
+  input wire [BEQ_WINDOWS_W-1:0] windows;
+  input wire settled;
+  input wire settled_event;
+  input wire mse_event;
+
+  // output select status
+  input wire mode_in_use;
+  input wire switch_busy;
+  input wire drop_word;
 
   localparam integer WORD_ADDR_W = BEQ_APB_ADDR_W - 2;
   localparam integer MAP_WORDS = 64;  // offsets 0x000 to 0x0FC
@@ -131,12 +190,16 @@ module beq_regs #(
   assign access = psel & penable & pready;
 
   // SETUP PHASE DECODE
+  // A commit with nothing written is dropped here, so commit_q marks a
+  // commit that loads something. No write completes between the setup and
+  // access phases, so the written flags cannot change in between.
   // Address, direction and data hold from the setup phase, so the decode, the
   // error and the write and commit qualifiers are registered at every edge of
   // a transfer that does not complete there. Only PSEL and PENABLE then reach
   // the registers and the coefficient loads in the access phase, which keeps
   // the input paths short. These flops have no reset so that a transfer held
   // across a reset still completes in the first cycle out of it.
+  wire                 coef_written;
   wire [MAP_WORDS-1:0] word_hot_next;
   wire                 mapped_next;
   wire                 read_only_next;
@@ -163,7 +226,7 @@ module beq_regs #(
       word_hot_q   <= word_hot_next;
       error_q      <= error_next;
       write_q      <= write_next;
-      commit_q     <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_GO];
+      commit_q     <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_GO] & coef_written;
       coef_reset_q <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_RESET];
     end
   end
@@ -262,9 +325,9 @@ module beq_regs #(
   end
 
   // MONITOR CONTROL
-  reg                  mon_enable_q;
-  reg [ BEQ_WIN_W-1:0] win_log2_q;
-  reg [ BEQ_WIN_W-1:0] period_log2_q;
+  reg                 mon_enable_q;
+  reg [BEQ_WIN_W-1:0] win_log2_q;
+  reg [BEQ_WIN_W-1:0] period_log2_q;
   reg [BEQ_MSE_W-1:0] mse_threshold_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -323,7 +386,7 @@ module beq_regs #(
       .rst_n      (rst_n),
       .access     (access),
       .write      (write_ok),
-      .pwdata     (pwdata[15:0]),
+      .pwdata     (pwdata),
       .tap_hot    (word_hot_q[A_TAP0+:BEQ_MAX_TAPS]),
       .level_hot  (word_hot_q[A_LEVEL]),
       .h1_hot     (word_hot_q[A_H1]),
@@ -334,9 +397,12 @@ module beq_regs #(
       .coef_reset (coef_reset_q),
       .coef       (coef),
       .clamp      (clamp),
+      .written    (coef_written),
       .mask       (mask),
       .limit_lower(limit_lower),
       .limit_upper(limit_upper),
+      .next_lower (next_lower),
+      .next_upper (next_upper),
       .load       (load),
       .load_value (load_value),
       .read_data  (coef_read_data)
@@ -353,15 +419,11 @@ module beq_regs #(
     read_data = read_data | ({DATA_W{word_hot_q[A_MODE]}} & {31'd0, mode_q});
     read_data = read_data | ({DATA_W{word_hot_q[A_STATUS]}} & {30'd0, switch_busy, mode_in_use});
     read_data = read_data | ({DATA_W{word_hot_q[A_DROP_COUNT]}} & drop_count_q);
-    read_data = read_data | ({DATA_W{word_hot_q[A_ADAPT_CTRL]}} &
-        {25'd0, u_log2_q, 3'd0, adapt_enable_q});
-    read_data = read_data | ({DATA_W{word_hot_q[A_ADAPT_GEAR]}} &
-        {fast_sets_q, 8'd0, mu_slow_q, mu_fast_q});
-    read_data = read_data | ({DATA_W{word_hot_q[A_ADAPT_STATUS]}} &
-        {29'd0, settled, slow_gear, adapting});
+    read_data = read_data | ({DATA_W{word_hot_q[A_ADAPT_CTRL]}} & {25'd0, u_log2_q, 3'd0, adapt_enable_q});
+    read_data = read_data | ({DATA_W{word_hot_q[A_ADAPT_GEAR]}} & {fast_sets_q, 8'd0, mu_slow_q, mu_fast_q});
+    read_data = read_data | ({DATA_W{word_hot_q[A_ADAPT_STATUS]}} & {29'd0, settled, slow_gear, adapting});
     read_data = read_data | ({DATA_W{word_hot_q[A_SETTLE_CTRL]}} & {16'd0, settle_sets_q});
-    read_data = read_data | ({DATA_W{word_hot_q[A_MON_CTRL]}} &
-        {16'd0, period_log2_q, win_log2_q, 7'd0, mon_enable_q});
+    read_data = read_data | ({DATA_W{word_hot_q[A_MON_CTRL]}} & {16'd0, period_log2_q, win_log2_q, 7'd0, mon_enable_q});
     read_data = read_data | ({DATA_W{word_hot_q[A_IRQ_STATUS]}} & {29'd0, irq_status_q});
     read_data = read_data | ({DATA_W{word_hot_q[A_IRQ_ENABLE]}} & {29'd0, irq_enable_q});
     read_data = read_data | ({DATA_W{word_hot_q[A_MSE]}} & mse);
@@ -383,6 +445,7 @@ module beq_regs #(
   assign fast_sets = fast_sets_q;
   assign gear_restart = write_gear;
   assign coef_reset = access & coef_reset_q;
+  assign commit = access & (commit_q | coef_reset_q);
   assign mon_enable = mon_enable_q;
   assign win_log2 = win_log2_q;
   assign period_log2 = period_log2_q;
