@@ -133,11 +133,14 @@
 
 /* TAP, LEVEL and H1: a write goes to the shadow, a read returns the active value */
 #define BEQ_COEF_SHIFT            0
-#define BEQ_COEF_MASK             0xFFu
-#define BEQ_TAP_FRAC_BITS         6             /* 64 = 1.0, signed */
+#define BEQ_COEF_MASK             0x3FFu        /* TAP (signed) and LEVEL (unsigned) */
+#define BEQ_H1_VALUE_SHIFT        0
+#define BEQ_H1_VALUE_MASK         0xFFu         /* signed */
+#define BEQ_TAP_FRAC_BITS         8             /* 256 = 1.0, signed */
+#define BEQ_LEVEL_FRAC_BITS       2             /* quarters of a y LSB, unsigned */
 #define BEQ_H1_FRAC_BITS          7             /* 128 = 1.0, signed */
-#define BEQ_TAP_MAIN_RESET        64u
-#define BEQ_LEVEL_RESET           32u
+#define BEQ_TAP_MAIN_RESET        256u
+#define BEQ_LEVEL_RESET           128u
 #define BEQ_H1_RESET              0u
 
 /* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE, one bit each */
@@ -164,12 +167,19 @@
 #define BEQ_MON_STATUS_WINDOWS_SHIFT  0
 #define BEQ_MON_STATUS_WINDOWS_MASK   0xFFFFu
 
-/* LIMIT(c): signed for the taps and h1, unsigned for L; the main tap's word reads 0 */
+/* LIMIT(c): a write goes to the shadow and loads at the next commit or
+   coefficient reset, a read returns the limits in force. Signed for the taps
+   and h1, unsigned for L; the main tap's word reads 0. */
 #define BEQ_LIMIT_LOWER_SHIFT     0
-#define BEQ_LIMIT_LOWER_MASK      0xFFu
-#define BEQ_LIMIT_UPPER_SHIFT     8
-#define BEQ_LIMIT_UPPER_MASK      0xFFu
-#define BEQ_LIMIT_SIGNED_RESET    0x00007F80u
-#define BEQ_LIMIT_UNSIGNED_RESET  0x0000FF00u
+#define BEQ_LIMIT_LOWER_MASK      0x3FFu
+#define BEQ_LIMIT_UPPER_SHIFT     16
+#define BEQ_LIMIT_UPPER_MASK      0x3FFu
+#define BEQ_LIMIT_H1_LOWER_SHIFT  0
+#define BEQ_LIMIT_H1_LOWER_MASK   0xFFu
+#define BEQ_LIMIT_H1_UPPER_SHIFT  16
+#define BEQ_LIMIT_H1_UPPER_MASK   0xFFu
+#define BEQ_LIMIT_TAP_RESET       0x01FF0200u
+#define BEQ_LIMIT_LEVEL_RESET     0x03FF0000u
+#define BEQ_LIMIT_H1_RESET        0x007F0080u
 
 #endif

@@ -19,6 +19,7 @@ FIELDS = {
     "STATUS_MODE": ("STATUS", "mode in use"),
     "STATUS_SWITCH": ("STATUS", "switch in progress"),
     "COEF": ("LEVEL", "``L``"),
+    "H1_VALUE": ("H1", "``h1``"),
     "COMMIT_GO": ("COMMIT", "to commit"),
     "COMMIT_RESET": ("COMMIT", "to reset every coefficient"),
     "ADAPT_CTRL_EN": ("ADAPT_CTRL", "EN adaptation enable"),
@@ -45,6 +46,8 @@ FIELDS = {
     "MON_STATUS_WINDOWS": ("MON_STATUS", "WINDOWS"),
     "LIMIT_LOWER": ("LIMIT", "lower limit"),
     "LIMIT_UPPER": ("LIMIT", "upper limit"),
+    "LIMIT_H1_LOWER": ("LIMIT", "lower and"),
+    "LIMIT_H1_UPPER": ("LIMIT", "upper, signed"),
 }
 
 # Registers whose reset value the header gives as <name>_RESET
@@ -128,12 +131,16 @@ def main():
         if expected is None or found != expected:
             shown = "not found" if expected is None else f"{expected:#x}"
             errors.append(f"{name}_RESET: header {found:#x}, specification {shown}")
-    limits = re.search(r"signed for taps.*?\((0x[0-9A-F]+)\).*?unsigned.*?\((0x[0-9A-F]+)\)",
-                       spec["LIMIT"]["text"])
-    for macro, text in (("LIMIT_SIGNED_RESET", limits.group(1)), ("LIMIT_UNSIGNED_RESET", limits.group(2))):
-        resets += 1
-        if int(header.get(macro, "-1"), 0) != int(text, 16):
-            errors.append(f"{macro}: header {header.get(macro)}, specification {text}")
+    limits = re.search(r"signed for taps.*?\((0x[0-9A-F]+)\).*?unsigned for ``L``.*?\((0x[0-9A-F]+)\)"
+                       r".*?for ``h1``.*?\((0x[0-9A-F]+)\)", spec["LIMIT"]["text"])
+    if limits is None:
+        errors.append("LIMIT reset words not found in the specification")
+    else:
+        for macro, text in (("LIMIT_TAP_RESET", limits.group(1)), ("LIMIT_LEVEL_RESET", limits.group(2)),
+                            ("LIMIT_H1_RESET", limits.group(3))):
+            resets += 1
+            if int(header.get(macro, "-1"), 0) != int(text, 16):
+                errors.append(f"{macro}: header {header.get(macro)}, specification {text}")
 
     # Coefficient index of L and h1 in the register bits and words.
     index = re.search(r"(\d+)\s+for\s+``L``\s+and\s+(\d+)\s+for\s+``h1``", SPEC.read_text())
