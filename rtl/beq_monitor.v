@@ -5,39 +5,34 @@ module beq_monitor #(
     parameter integer NTAPS    = FFE_POST + 3,
     parameter integer NCOEF    = NTAPS + 2
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire test_en,
-    // control from the registers
-    input wire mon_enable,
-    input wire [3:0] win_log2,
-    input wire [3:0] period_log2,
-    input wire [31:0] mse_threshold,
-    input wire [15:0] settle_sets,
-    // DFE port and samples, edge n+9
-    input wire [2*LANES-1:0] dfe_dec,
-    input wire dfe_valid,
-    input wire [3:0] dfe_phase,
-    input wire [1:0] dfe_prior,
-    input wire [9*(LANES/16)-1:0] dfe_sample_y,
-    input wire [7:0] dfe_level,
-    input wire [8:0] dfe_isi,
-    // data port, word n at edge n+42 in MLSD mode
-    input wire [2*LANES-1:0] pcs_dec,
-    input wire pcs_valid,
-    input wire pcs_mlsd,
-    // adaptation
-    input wire [8*NCOEF-1:0] coef,
-    input wire boundary,
-    input wire restart,
-    // results
-    output wire [31:0] mse,  // loads at edge n+12 for the window's last word n
-    output wire [31:0] disagree,  // loads at edge n+44
-    output wire [15:0] windows,  // adds one with each MSE load, wraps
-    output wire settled,
-    output reg settled_event,  // high in the cycle after the edge at which settled rose
-    output reg mse_event,  // high in the cycle after an MSE load whose sum is above mse_threshold
-    output wire gate_enable  // beq_gate_mon
+    clk,
+    rst_n,
+    test_en,
+    mon_enable,
+    win_log2,
+    period_log2,
+    mse_threshold,
+    settle_sets,
+    dfe_dec,
+    dfe_valid,
+    dfe_phase,
+    dfe_prior,
+    dfe_sample_y,
+    dfe_level,
+    dfe_isi,
+    pcs_dec,
+    pcs_valid,
+    pcs_mlsd,
+    coef,
+    boundary,
+    restart,
+    mse,
+    disagree,
+    windows,
+    settled,
+    settled_event,
+    mse_event,
+    gate_enable
 );
 
   // Not every shared constant is used here.
@@ -46,9 +41,53 @@ module beq_monitor #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SAMPLED = LANES / BEQ_SAMPLE_STRIDE;
+
+  input wire clk;
+  input wire rst_n;
+  input wire test_en;
+
+  // control from the registers
+  input wire mon_enable;
+  input wire [BEQ_WIN_W-1:0] win_log2;
+  input wire [BEQ_WIN_W-1:0] period_log2;
+  input wire [BEQ_MSE_W-1:0] mse_threshold;
+  input wire [BEQ_SETTLE_W-1:0] settle_sets;
+
+  // DFE port and samples, edge n+9
+  input wire [BEQ_DEC_W*LANES-1:0] dfe_dec;
+  input wire dfe_valid;
+  input wire [BEQ_PHASE_W-1:0] dfe_phase;
+  input wire [BEQ_DEC_W-1:0] dfe_prior;
+  input wire [BEQ_Y_W*SAMPLED-1:0] dfe_sample_y;
+  input wire [BEQ_LEVEL_W-1:0] dfe_level;
+  input wire [BEQ_ISI_W-1:0] dfe_isi;
+
+  // data port, word n at edge n+42 in MLSD mode
+  input wire [BEQ_DEC_W*LANES-1:0] pcs_dec;
+  input wire pcs_valid;
+  input wire pcs_mlsd;
+
+  // adaptation
+  input wire [BEQ_COEF_W*NCOEF-1:0] coef;
+  input wire boundary;
+  input wire restart;
+
+  // results
+  output wire [BEQ_MSE_W-1:0] mse;  // loads at edge n+12 for the window's last word n
+  output wire [BEQ_MSE_W-1:0] disagree;  // loads at edge n+44
+  output wire [BEQ_WINDOWS_W-1:0] windows;  // adds one with each MSE load, wraps
+  output wire settled;
+  output reg settled_event;  // high in the cycle after the edge at which settled rose
+  output reg mse_event;  // high in the cycle after an MSE load whose sum is above mse_threshold
+  output wire gate_enable;  // beq_gate_mon
+
   localparam integer GROUP_W = BEQ_SAMPLE_STRIDE * BEQ_DEC_W;
   localparam integer COUNT_W = (1 << BEQ_WIN_W) - 1;  // positions of the longest period
-  localparam integer ABS_W = 8;
+  localparam integer ABS_W = $clog2(BEQ_ERR_SAT + 1);
+  localparam [ABS_W-1:0] ABS_MAX = BEQ_ERR_SAT[ABS_W-1:0];
+  localparam integer FLIGHT = BEQ_LAT_DISAGREE - BEQ_LAT_MON;  // edges a window word keeps the gate open
+  localparam integer FLIGHT_W = $clog2(FLIGHT + 1);
+  localparam [FLIGHT_W-1:0] FLIGHT_LOAD = FLIGHT[FLIGHT_W-1:0];
   localparam integer TREE_IN_W = BEQ_ERR_SQ_W + 1;
   localparam integer TREE_LEVELS = (SAMPLED > 1) ? $clog2(SAMPLED) : 1;
   localparam integer TREE_OUT_W = TREE_IN_W + TREE_LEVELS;
@@ -135,7 +174,9 @@ module beq_monitor #(
       wire [BEQ_DEC_W-1:0] decision = extended[dfe_phase*BEQ_DEC_W+BEQ_DEC_W+:BEQ_DEC_W];
       wire [BEQ_DEC_W-1:0] prior = extended[dfe_phase*BEQ_DEC_W+:BEQ_DEC_W];
       wire [BEQ_Y_W-1:0] y_lane = dfe_sample_y[group*BEQ_Y_W+:BEQ_Y_W];
-      wire signed [BEQ_Z_W-1:0] sample = {{(BEQ_Z_W - BEQ_Y_W) {y_lane[BEQ_Y_W-1]}}, y_lane};
+      wire signed [BEQ_Z_W-1:0] sample = {
+        {(BEQ_Z_W - BEQ_Y_W - BEQ_LEVEL_FRAC) {y_lane[BEQ_Y_W-1]}}, y_lane, {BEQ_LEVEL_FRAC{1'b0}}
+      };
       wire signed [BEQ_Z_W-1:0] isi_term = isi_products[prior*BEQ_Z_W+:BEQ_Z_W];
       wire signed [BEQ_Z_W-1:0] level_term = level_products[decision*BEQ_Z_W+:BEQ_Z_W];
       wire signed [BEQ_Z_W-1:0] error = sample - isi_term - level_term;
@@ -147,8 +188,8 @@ module beq_monitor #(
         assign extended = dfe_dec[group*GROUP_W-BEQ_DEC_W+:GROUP_W+BEQ_DEC_W];
       end
 
-      assign magnitudes[group*ABS_W+:ABS_W] = (|magnitude[BEQ_Z_W-1:ABS_W]) ?
-          {ABS_W{1'b1}} : magnitude[ABS_W-1:0];
+      assign magnitudes[group*ABS_W+:ABS_W] = (magnitude > {{(BEQ_Z_W - ABS_W) {1'b0}}, ABS_MAX}) ?
+          ABS_MAX : magnitude[ABS_W-1:0];
       assign sample_dec[group*BEQ_DEC_W+:BEQ_DEC_W] = decision;
     end
   endgenerate
@@ -163,10 +204,9 @@ module beq_monitor #(
   // DELAY LINE TO THE DATA PORT
   // Entry 0 is loaded at edge n+10 and entry k at edge n+10+k, so the last
   // entry meets the data port word of the same edge n+42. Only the tags are
-  // reset, because they drive the clock gate.
+  // reset, because they load the results.
   reg [(LINE_DEPTH+1)*ENTRY_W-1:0] line_q;
-  reg [(LINE_DEPTH+1)*TAG_W-1:0] line_tags_q;
-  wire [LINE_DEPTH:0] line_window;
+  reg [  (LINE_DEPTH+1)*TAG_W-1:0] line_tags_q;
 
   always @(posedge gclk) begin
     line_q <= {line_q[LINE_DEPTH*ENTRY_W-1:0], dfe_phase, sample_dec};
@@ -180,12 +220,6 @@ module beq_monitor #(
     end
   end
 
-  genvar entry;
-  generate
-    for (entry = 0; entry <= LINE_DEPTH; entry = entry + 1) begin : g_line_window
-      assign line_window[entry] = line_tags_q[entry*TAG_W+TAG_WINDOW];
-    end
-  endgenerate
 
   wire [TAG_W-1:0] tags_t = line_tags_q[TAG_W-1:0];
 
@@ -340,11 +374,10 @@ module beq_monitor #(
   end
 
   // DISAGREE, EDGE N+44
-  reg [DISAGREE_W-1:0] count_sum_q;
-  reg [DISAGREE_W-1:0] disagree_q;
+  reg  [DISAGREE_W-1:0] count_sum_q;
+  reg  [DISAGREE_W-1:0] disagree_q;
   wire [DISAGREE_W-1:0] count_base = tags_c[TAG_FIRST] ? {DISAGREE_W{1'b0}} : count_sum_q;
-  wire [DISAGREE_W-1:0] count_next = count_base +
-      {{(DISAGREE_W - MISMATCH_W) {1'b0}}, mismatches_c};
+  wire [DISAGREE_W-1:0] count_next = count_base + {{(DISAGREE_W - MISMATCH_W) {1'b0}}, mismatches_c};
 
   always @(posedge gclk) begin
     if (tags_c[TAG_WINDOW]) begin
@@ -376,7 +409,7 @@ module beq_monitor #(
         /* verilator lint_on UNUSEDSIGNAL */
         assign near[index] = 1'b1;
       end else begin : g_adapted
-        localparam [BEQ_COEF_W-1:0] RESET_VALUE = (index == NTAPS) ? BEQ_LEVEL_RESET : 8'd0;
+        localparam [BEQ_COEF_W-1:0] RESET_VALUE = (index == NTAPS) ? BEQ_LEVEL_RESET : {BEQ_COEF_W{1'b0}};
         localparam SIGNED = (index == NTAPS) ? 1'b0 : 1'b1;
         wire [BEQ_COEF_W-1:0] active = coef[index*BEQ_COEF_W+:BEQ_COEF_W];
         reg [BEQ_COEF_W-1:0] reference_q;
@@ -431,8 +464,21 @@ module beq_monitor #(
 
   // GATE ENABLE
   // A window word holds the gate open from its take edge to its DISAGREE
-  // edge, and a boundary or restart for its settle edge.
-  assign gate_enable = take_window | (|line_window) | tags_c[TAG_WINDOW] | boundary | restart;
+  // edge, counted on the free clock so that the enable reads no state behind
+  // the gate, and a boundary or restart opens it for its settle edge.
+  reg [FLIGHT_W-1:0] flight_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= {FLIGHT_W{1'b0}};
+    end else if (take_window) begin
+      flight_q <= FLIGHT_LOAD;
+    end else if (flight_q != {FLIGHT_W{1'b0}}) begin
+      flight_q <= flight_q - 1'b1;
+    end
+  end
+
+  assign gate_enable = take_window | (flight_q != {FLIGHT_W{1'b0}}) | boundary | restart;
 
   // RESULTS
   assign mse = mse_q;

@@ -6,6 +6,7 @@ module beq_monitor_tb;
 
   localparam int NTAPS = FFE_POST + 3;
   localparam int NCOEF = NTAPS + 2;
+  localparam int ERR_MAX = 1023;  // |e| saturates here, in quarter y LSBs
   localparam int SAMPLED = LANES / 16;
   localparam int MAIN_TAP = 2;
   localparam int RING = 64;
@@ -34,12 +35,12 @@ module beq_monitor_tb;
   logic [          3:0] dfe_phase;
   logic [          1:0] dfe_prior;
   logic [9*SAMPLED-1:0] dfe_sample_y;
-  logic [          7:0] dfe_level;
-  logic [          8:0] dfe_isi;
+  logic [          9:0] dfe_level;
+  logic [         10:0] dfe_isi;
   logic [  2*LANES-1:0] pcs_dec;
   logic                 pcs_valid;
   logic                 pcs_mlsd;
-  logic [  8*NCOEF-1:0] coef;
+  logic [ 10*NCOEF-1:0] coef;
   logic                 boundary;
   logic                 restart;
   wire  [         31:0] mse;
@@ -149,13 +150,13 @@ module beq_monitor_tb;
     for (int group = 0; group < SAMPLED; group++) begin
       int lane = 16 * group + word.phase;
       int earlier = (lane == 0) ? word.prior : word.dec[lane-1];
-      int e = word.y[group] - word.isi * amplitude(
+      int e = 4 * word.y[group] - word.isi * amplitude(
           earlier
       ) - word.level * amplitude(
           word.dec[lane]
       );
       int magnitude = (e < 0) ? -e : e;
-      if (magnitude > 255) magnitude = 255;
+      if (magnitude > ERR_MAX) magnitude = ERR_MAX;
       total += magnitude * magnitude;
     end
     return total;
@@ -190,11 +191,11 @@ module beq_monitor_tb;
     word.phase = valid_words % 16;
     word.prior = last_decision;
     if (large_errors) begin
-      word.level = 255;
-      word.isi   = 253;
+      word.level = 1023;
+      word.isi   = 1015;
     end else begin
-      word.level = (($urandom_range(3, 0) == 0) ? $urandom_range(255, 0) : $urandom_range(60, 0));
-      word.isi   = int'($urandom_range(508, 0)) - 255;
+      word.level = (($urandom_range(3, 0) == 0) ? $urandom_range(1023, 0) : $urandom_range(240, 0));
+      word.isi   = int'($urandom_range(2038, 0)) - 1023;
       if ($urandom_range(1, 0) == 0)
         word.isi = (word.level * (int'($urandom_range(255, 0)) - 128) + 64) >>> 7;
     end
@@ -209,11 +210,11 @@ module beq_monitor_tb;
         word.y[group] = int'($urandom_range(511, 0)) - 256;
       end else if ($urandom_range(1, 0) == 0) begin
         word.y[group] = clamp_y(
-            word.level * amplitude(
+            (word.level * amplitude(
                 word.dec[lane]
             ) + word.isi * amplitude(
                 earlier
-            ) + int'($urandom_range(
+            )) / 4 + int'($urandom_range(
                 60, 0)) - 30
         );
       end else begin
@@ -231,8 +232,8 @@ module beq_monitor_tb;
     dfe_valid = valid;
     dfe_phase = word.phase[3:0];
     dfe_prior = word.prior[1:0];
-    dfe_level = word.level[7:0];
-    dfe_isi   = word.isi[8:0];
+    dfe_level = word.level[9:0];
+    dfe_isi   = word.isi[10:0];
   endtask
 
   // DATA PORT SOURCE
@@ -274,14 +275,17 @@ module beq_monitor_tb;
   int settle_mode = SETTLE_SMALL;
 
   function automatic int reset_value(input int index);
-    if (index == MAIN_TAP) return 64;
-    if (index == NTAPS) return 32;
+    if (index == MAIN_TAP) return 256;
+    if (index == NTAPS) return 128;
     return 0;
   endfunction
 
+  // L is unsigned 10 bits, the taps signed 10 bits and h1 signed 8 bits,
+  // sign-extended in its slot.
   function automatic int wrap_coef(input int index, input int value);
-    if (index == NTAPS) return value & 255;
-    return ((value + 128) & 255) - 128;
+    if (index == NTAPS) return value & 1023;
+    if (index == NTAPS + 1) return ((value + 128) & 255) - 128;
+    return ((value + 512) & 1023) - 512;
   endfunction
 
   task automatic drive_adaptation();
@@ -303,7 +307,7 @@ module beq_monitor_tb;
           ))
             0: move = 2;
             1: move = -2;
-            2: move = int'($urandom_range(255, 0));
+            2: move = int'($urandom_range(1023, 0));
             3, 4, 5: move = int'($urandom_range(2, 0)) - 1;
             default: move = 0;
           endcase
@@ -311,16 +315,17 @@ module beq_monitor_tb;
           move = int'($urandom_range(2, 0)) - 1;
         end
         // The main tap moves freely, because it never counts.
-        if (index == MAIN_TAP && $urandom_range(3, 0) == 0) move = int'($urandom_range(255, 0));
+        if (index == MAIN_TAP && $urandom_range(3, 0) == 0) move = int'($urandom_range(1023, 0));
         active[index] = wrap_coef(index, active[index] + move);
-        // Steps of one in one format are steps of 255 in the other.
+        // Steps of one in one format are steps of 1023 in the other.
         if (settle_mode == SETTLE_EDGES && index != MAIN_TAP && $urandom_range(3, 0) == 0) begin
-          int ends[4] = (index == NTAPS) ? '{0, 255, 127, 128} : '{127, -128, -1, 0};
+          int ends[4] = (index == NTAPS) ? '{0, 1023, 511, 512} :
+              (index == NTAPS + 1) ? '{127, -128, -1, 0} : '{511, -512, -1, 0};
           active[index] = ends[$urandom_range(3, 0)];
         end
       end
     end
-    for (int index = 0; index < NCOEF; index++) coef[8*index+:8] = active[index][7:0];
+    for (int index = 0; index < NCOEF; index++) coef[10*index+:10] = active[index][9:0];
   endtask
 
   // REFERENCE
@@ -610,14 +615,14 @@ module beq_monitor_tb;
     pcs_mlsd = 1'b0;
     pcs_dec = '0;
     for (int index = 0; index < NCOEF; index++) active[index] = reset_value(index);
-    for (int index = 0; index < NCOEF; index++) coef[8*index+:8] = active[index][7:0];
+    for (int index = 0; index < NCOEF; index++) coef[10*index+:10] = active[index][9:0];
     reset_reference();
     for (int entry = 0; entry < RING; entry++) words[entry].valid = 1'b0;
     apply_reset();
 
     if (SATURATE) begin
-      // Errors saturate at 255, so a window of 2^14 words passes 2^32 at
-      // 112 lanes. A boundary every edge without a move reaches the
+      // Errors saturate at 1023, so a window of 2^14 words passes 2^32 at
+      // every lane count. A boundary every edge without a move reaches the
       // settle count's maximum.
       settle_sets = 16'hFFFF;
       settle_mode = SETTLE_STILL;
