@@ -77,6 +77,9 @@ module beq_top #(
   wire [           NCOEF-1:0] beq_reg_mask;
   wire [BEQ_COEF_W*NCOEF-1:0] beq_reg_limit_lower;
   wire [BEQ_COEF_W*NCOEF-1:0] beq_reg_limit_upper;
+  wire [BEQ_COEF_W*NCOEF-1:0] beq_reg_next_lower;
+  wire [BEQ_COEF_W*NCOEF-1:0] beq_reg_next_upper;
+  wire                        beq_reg_commit;
   wire [           NCOEF-1:0] beq_reg_load;
   wire [BEQ_COEF_W*NCOEF-1:0] beq_reg_load_value;
   wire                        beq_reg_coef_reset;
@@ -241,6 +244,9 @@ module beq_top #(
       .mask        (beq_reg_mask),
       .limit_lower (beq_reg_limit_lower),
       .limit_upper (beq_reg_limit_upper),
+      .next_lower  (beq_reg_next_lower),
+      .next_upper  (beq_reg_next_upper),
+      .commit      (beq_reg_commit),
       .load        (beq_reg_load),
       .load_value  (beq_reg_load_value),
       .coef_reset  (beq_reg_coef_reset),
@@ -325,6 +331,9 @@ module beq_top #(
       .mask         (beq_reg_mask),
       .limit_lower  (beq_reg_limit_lower),
       .limit_upper  (beq_reg_limit_upper),
+      .next_lower   (beq_reg_next_lower),
+      .next_upper   (beq_reg_next_upper),
+      .commit       (beq_reg_commit),
       .load         (beq_reg_load),
       .load_value   (beq_reg_load_value),
       .coef_reset   (beq_reg_coef_reset),
