@@ -436,18 +436,23 @@ MLSD                       ``beq_gate_mlsd``     while the mode in use is MLSD, 
 adaptation update path     ``beq_gate_adapt``    for adaptation words between their sampling
                                                  and update edges, at a commit or
                                                  coefficient reset edge (the valid-word
-                                                 phase, the previous word's last sample
-                                                 signs and the status and event flops load
-                                                 outside the group)
+                                                 phase, the previous word's last samples,
+                                                 the flags of the words in flight and the
+                                                 status and event flops load outside the
+                                                 group)
 monitors                   ``beq_gate_mon``      for window words between their monitor and
-                                                 result edges, and at settle edges
+                                                 result edges, and at settle edges (the
+                                                 word count and the count of edges a window
+                                                 word keeps the gate open load outside the
+                                                 group)
 threshold compare          ``beq_gate_thr``      at every edge at which CTRL.THR_EN, as
                                                  seen by logic at that edge or at one of
                                                  the two edges before, is 1
 =========================  ====================  ==========================================
 
 The value of a net in the cycle that ends at edge ``m`` enables the loads at
-``m``. ``beq_gate_adapt`` may be 1 there only if an adaptation word was
+``m``. Each enable is formed from ports and from registers outside the group
+it enables, so a group never holds the state that opens it. ``beq_gate_adapt`` may be 1 there only if an adaptation word was
 sampled at an edge from ``m - 11`` to ``m``, or a commit or coefficient
 reset completes at ``m``. ``beq_gate_mon`` may be 1 only for a window word
 ``n`` with ``n + 10 <= m <= n + 44``, at a settle edge or at an edge where
