@@ -9,9 +9,19 @@ define elab_lint
 	@tail -n 3 $(2)
 endef
 
-# The same check for another top. $(1): top, $(2): build file list, $(3): log
+# The same check for another top, where every warning must stand in the
+# waiver list with its reason. The check shows at most 20 findings of one code,
+# and those it leaves out cannot be matched, so they fail too.
+# $(1): top, $(2): build file list, $(3): log
+ELAB_WAIVERS = tools/elab_waivers.txt
+
 define elab_lint_top
 	$(GATESYN) lint --top $(1) --rules chip --no-latches --blackbox blt_clock_gate -f $(2) > $(3) 2>&1 || (cat $(3); exit 1)
+	@awk 'NR == FNR { if ($$1 !~ /^#/ && NF >= 4) waived[$$1 " " $$2 " " $$3] = 1; next } \
+	  /^Note: \[[A-Z]+-[0-9]+\] [0-9]+ more like these/ { print "findings left out of the log: " $$0; bad = 1 } \
+	  /^Warning:/ { code = $$2; gsub(/[][]/, "", code); file = $$3; sub(/:[0-9]+:$$/, "", file); \
+	    if ((code " " file " " $$4) in waived) count++; else { print "not waived: " $$0; bad = 1 } } \
+	  END { printf "%d warnings waived in $(ELAB_WAIVERS)\n", count; exit bad }' $(ELAB_WAIVERS) $(3)
 	@tail -n 3 $(3)
 endef
 
