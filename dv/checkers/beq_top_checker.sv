@@ -302,8 +302,9 @@ module beq_top_checker #(
 
   function automatic logic [31:0] limit_word(int c, int lo, int hi);
     if (c == LOCAL_H1)
-      return (32'(BEQ_H1_W'(hi)) << BEQ_LIMIT_UPPER_LSB) | (32'(BEQ_H1_W'(lo)) << BEQ_LIMIT_LOWER_LSB);
-    return (32'(TAP_W'(hi)) << BEQ_LIMIT_UPPER_LSB) | (32'(TAP_W'(lo)) << BEQ_LIMIT_LOWER_LSB);
+      return (32'(unsigned'(BEQ_H1_W'(hi))) << BEQ_LIMIT_UPPER_LSB) |
+          (32'(unsigned'(BEQ_H1_W'(lo))) << BEQ_LIMIT_LOWER_LSB);
+    return (32'(unsigned'(TAP_W'(hi))) << BEQ_LIMIT_UPPER_LSB) | (32'(unsigned'(TAP_W'(lo))) << BEQ_LIMIT_LOWER_LSB);
   endfunction
 
   // Upper limit first, then the lower one, so the lower limit wins where the

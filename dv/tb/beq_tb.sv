@@ -591,7 +591,7 @@ module beq_tb #(
   endfunction
 
   function automatic logic [31:0] level_word(int value);
-    return 32'(10'(value));
+    return 32'(unsigned'(10'(value)));
   endfunction
 
   // Reads the active set and compares it with one set of the case.

@@ -157,7 +157,8 @@ function automatic logic [31:0] ctrl_limit_reset(int c);
 endfunction
 
 function automatic logic [31:0] ctrl_limits(int c, int lower, int upper);
-  return ((32'(upper) << BEQ_LIMIT_UPPER_LSB) | 32'(lower)) & limit_fields(c);
+  logic [31:0] field = limit_fields(c) & 32'hFFFF;
+  return ((32'(upper) & field) << BEQ_LIMIT_UPPER_LSB) | ((32'(lower) & field) << BEQ_LIMIT_LOWER_LSB);
 endfunction
 
 task automatic ctrl_expect_adapt_reset();
