@@ -76,24 +76,16 @@ Open design issues:
 
 Missed targets:
 
-- Adaptation. From the reset coefficients the mean-squared error after
-  2^20 symbols is within 1 dB of the floating-point MMSE on 1 of the 12
-  channels (ch12, 0.78 dB), against 11 of 12 required; the other channels
-  are 1.04 to 3.18 dB above it (``make adapt-target``, table
-  ``dv/tests/cases/eq/adapt_target.txt``). The RTL's MSE register reads the
-  model's figure on every channel (``conv_ch01`` to ``conv_ch12`` in
-  ``make test-beq-top``, ch01 to ch11 marked ``xfail``). We made two
-  attempts. A sweep of seven gear settings (step shifts, FAST_SETS and U)
-  reached at most 2 of 12. A study of formats and update rules
-  (``make adapt-study``, table ``dv/tests/cases/eq/adapt_study.txt``) found
-  that the MMSE set itself, rounded to the block's formats (taps of 1/64, L
-  and P whole y LSBs), is within 1 dB on only 4 of 12 channels, mostly from
-  the rounding of P, and that taps of 1/128 bring that floor to 11 of 12.
-  With adaptation, taps of 1/128 or 1/256 reach 6 of 12, and masking c(+1)
-  or h1 or a decorrelated c(+1) regressor reaches 1. Meeting the target
-  needs finer taps (one more bit in the FFE multipliers, the taps, limits and
-  integrators) and an update rule closer to the MMSE than sign-sign LMS,
-  which is a change of the plan.
+- Adaptation. With taps of 1/256, L and P in quarter y LSBs and sign-error
+  LMS, the mean-squared error read from the MSE register after adaptation
+  from the reset coefficients is within 1 dB of the floating-point MMSE on
+  6 of the 12 channels (ch03, ch06, ch09 to ch12, 0.36 to 0.73 dB), against
+  11 of 12 required. The other six are 1.24 to 2.12 dB above it (ch01 1.24,
+  ch02 1.56, ch04 2.12, ch05 2.03, ch07 1.55, ch08 1.60 dB). The RTL reads the
+  model's figure on every channel, and the tests ``conv_ch01``, ``conv_ch02``,
+  ``conv_ch04``, ``conv_ch05``, ``conv_ch07`` and ``conv_ch08`` are marked
+  ``xfail``. Before this change of formats and update rule only ch12 met the
+  target (``make adapt-study``, table ``dv/tests/cases/eq/adapt_study.txt``).
 - MLSD gain. On the 12 channels of the requirements no detector makes an
   error in 1,999,872 symbols, so the target applies to no channel. On the
   noise-stressed copy of the channels the MLSD makes 1% to 33% more symbol
@@ -107,13 +99,17 @@ Missed targets:
   set with the partner at a weaker preset would be needed, and both change
   the plan.
 - MLSD gain with adaptation running. On the same stressed records with the
-  adaptation on, the MLSD makes at most the DFE's errors on ch09 and ch12
-  (``gain_adapt_ch09``, ``gain_adapt_ch12``) and more on ch10 and ch11
-  (``gain_adapt_ch10``, ``gain_adapt_ch11``, ``xfail``). With ``h1`` written
-  as 0.5 and masked, it makes more errors than the DFE on every record with
-  100 or more DFE errors (``gain_adapt_h05_ch07`` to ``gain_adapt_h05_ch12``,
-  ``xfail``). The other channels' records hold fewer than 100 DFE errors and
-  have no test. The cause is the one above.
+  adaptation on, the MLSD makes as many errors as the DFE on ch10
+  (``gain_adapt_ch10``) and more on ch11 (``gain_adapt_ch11``, ``xfail``).
+  On ch09 and ch12 it now makes one or two errors more than the DFE (95
+  against 93, 392 against 391), and the ch09 record holds fewer than the 100
+  DFE errors that the target needs. Both tests passed before the change of
+  formats and fail now (``gain_adapt_ch09``, ``gain_adapt_ch12``); the RTL
+  equals the model on both records. With ``h1`` written as 0.5 and masked,
+  the MLSD makes more errors than the DFE on every record with 100 or more
+  DFE errors (``gain_adapt_h05_ch07`` to ``gain_adapt_h05_ch12``, ``xfail``).
+  The other channels' records hold fewer than 100 DFE errors and have no
+  test. The cause is the one above.
 - The rule of half the DFE's errors (``h1`` of 0.4 or more and a DFE error
   ratio of 1e-3 or less) is checked on the model's gain table, where only
   the exact partial-response rows qualify and meet it. The 400-word RTL
