@@ -274,6 +274,8 @@ module beq_tb #(
   // MONITOR
 
   bit     monitor_data = 1;     // compare port contents with the case
+  bit     adapt_checking = 0;   // active set and irq against the case
+  longint stream_start = -1;    // sampling edge of stream word 0
   bit     in_reset = 0;
   int     reset_edges = 0;
 
@@ -425,7 +427,6 @@ module beq_tb #(
   // The coefficient nets after edge m hold the set that edge m + 1 samples
   // with word m + 1, and irq after edge m is the level of case edge m.
 
-  bit     adapt_checking = 0;
   int     eset_cursor = 0;
   int     irq_cursor = 0;
   longint set_checks = 0;
@@ -627,7 +628,6 @@ module beq_tb #(
   // CASE DRIVING
 
   string  case_name = "";
-  longint stream_start = -1;   // sampling edge of stream word 0
   bit     stream_abort = 0;
   int     stream_abort_word = -1;
 
