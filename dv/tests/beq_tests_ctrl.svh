@@ -496,6 +496,149 @@ task automatic ctrl_test_irq_basic();
   u_apb.expect_read(BEQ_REG_LEVEL, 32'(LEVEL_RESET));
 endtask
 
+// LIMITS IN FORCE
+// Adaptation in traffic, then frozen so that the active set holds still and
+// reads exactly. Limits written below the live values stay shadows until the
+// commit, which clamps every adapted coefficient of the new set, written or
+// held, into the limits it loads. The checker holds every set in use within
+// the limits in force throughout.
+
+task automatic ctrl_read_set(output int taps[BEQ_MAX_TAPS], output int level, output int h1);
+  logic [31:0] data;
+  foreach (taps[t]) begin
+    taps[t] = 0;
+    if (t < TAPS) begin
+      reg_read(tap_address(t), data);
+      taps[t] = int'($signed(data[9:0]));
+    end
+  end
+  reg_read(BEQ_REG_LEVEL, data);
+  level = int'(data[9:0]);
+  reg_read(BEQ_REG_H1, data);
+  h1 = int'($signed(data[7:0]));
+endtask
+
+function automatic int ctrl_clamp(int value, int lower, int upper);
+  if (value > upper) value = upper;
+  if (value < lower) value = lower;
+  return value;
+endfunction
+
+task automatic ctrl_test_limit_commit();
+  int          taps[BEQ_MAX_TAPS];
+  int          lower[BEQ_COEFS];
+  int          upper[BEQ_COEFS];
+  int          level;
+  int          h1;
+  int          expected_taps[BEQ_MAX_TAPS];
+  int          expected_level;
+  int          expected_h1;
+  logic [31:0] flags;
+  logic [31:0] data;
+  int          post = BEQ_FFE_PRE + 1;
+  int          pre = BEQ_FFE_PRE - 1;
+  longint      b;
+
+  reg_write(BEQ_REG_IRQ_ENABLE, 32'h2);
+  ctrl_traffic_start();
+  reg_write(BEQ_REG_ADAPT_CTRL, 32'h1);
+  cycles(400);
+
+  // a limit below the live L, written while adapting
+  adapt_freeze = 1'b1;
+  cycles(BEQ_LAT_UPDATE + 4);
+  ctrl_read_set(taps, level, h1);
+  $display("live set: L %0d, h1 %0d, c(-1) %0d, c(+1) %0d", level, h1, taps[pre], taps[post]);
+  check(level > 60, $sformatf("L %0d after adapting, too low for a limit below it", level));
+  adapt_freeze = 1'b0;
+  reg_write(ctrl_limit_address(BEQ_COEF_L), ctrl_limits(BEQ_COEF_L, 0, level - 40));
+  cycles(200);
+  u_apb.expect_read(ctrl_limit_address(BEQ_COEF_L), ctrl_limit_reset(BEQ_COEF_L));
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
+  check(irq === 1'b0, "irq before the commit of the limit");
+
+  // frozen again: the commit loads the limit and clamps the held L
+  adapt_freeze = 1'b1;
+  cycles(BEQ_LAT_UPDATE + 4);
+  ctrl_read_set(taps, level, h1);
+  foreach (lower[c]) begin
+    lower[c] = -512;
+    upper[c] = 511;
+  end
+  lower[BEQ_COEF_L] = 0;
+  upper[BEQ_COEF_L] = level - 40;
+  if (upper[BEQ_COEF_L] < 0) upper[BEQ_COEF_L] = 0;
+  reg_write(ctrl_limit_address(BEQ_COEF_L), ctrl_limits(BEQ_COEF_L, lower[BEQ_COEF_L], upper[BEQ_COEF_L]));
+  reg_write_at(edge_count + 4, BEQ_REG_COMMIT, 32'h1);
+  b = u_apb.done_edge;
+  check(irq === 1'b0, "irq at the commit edge");
+  cycles(1);
+  check(irq === 1'b0, "irq one edge after the commit");
+  cycles(1);
+  check(irq === 1'b1, $sformatf("irq two edges after the commit at edge %0d that clamped L", b));
+  expected_taps = taps;
+  expected_level = upper[BEQ_COEF_L];
+  ctrl_expect_set(expected_taps, expected_level, h1);
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'(1) << BEQ_COEF_L);
+  u_apb.expect_read(ctrl_limit_address(BEQ_COEF_L), ctrl_limits(BEQ_COEF_L, lower[BEQ_COEF_L], upper[BEQ_COEF_L]));
+  reg_write(BEQ_REG_LIMIT_FLAGS, 32'hFFFF_FFFF);
+  reg_write(BEQ_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+  // one commit with: L written beyond its limit, c(+1) written beyond a limit
+  // written beside it, c(-1) written inside its new limits, h1 held under
+  // crossed limits, c(-2) held under limits that leave it alone
+  lower[post] = -5;
+  upper[post] = 5;
+  lower[pre] = taps[pre] - 3;
+  upper[pre] = taps[pre] + 3;
+  lower[BEQ_COEF_H1] = 10;
+  upper[BEQ_COEF_H1] = -10;
+  lower[0] = taps[0] - 100;
+  upper[0] = taps[0] + 100;
+  reg_write(ctrl_limit_address(post), ctrl_limits(post, lower[post], upper[post]));
+  reg_write(ctrl_limit_address(pre), ctrl_limits(pre, lower[pre], upper[pre]));
+  reg_write(ctrl_limit_address(BEQ_COEF_H1), ctrl_limits(BEQ_COEF_H1, lower[BEQ_COEF_H1], upper[BEQ_COEF_H1]));
+  reg_write(ctrl_limit_address(0), ctrl_limits(0, lower[0], upper[0]));
+  reg_write(BEQ_REG_LEVEL, level_word(1000));
+  reg_write(tap_address(post), tap_word(300));
+  reg_write(tap_address(pre), tap_word(taps[pre] + 2));
+  ctrl_expect_set(expected_taps, expected_level, h1);
+  reg_write(BEQ_REG_COMMIT, 32'h1);
+  expected_level = ctrl_clamp(1000, lower[BEQ_COEF_L], upper[BEQ_COEF_L]);
+  expected_taps[post] = ctrl_clamp(300, lower[post], upper[post]);
+  expected_taps[pre] = taps[pre] + 2;
+  expected_taps[0] = ctrl_clamp(taps[0], lower[0], upper[0]);
+  expected_h1 = ctrl_clamp(h1, lower[BEQ_COEF_H1], upper[BEQ_COEF_H1]);
+  flags = (32'(1) << BEQ_COEF_L) | (32'(1) << post);
+  if (expected_h1 != h1) flags |= 32'(1) << BEQ_COEF_H1;
+  ctrl_expect_set(expected_taps, expected_level, expected_h1);
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, flags);
+  u_apb.expect_read(BEQ_REG_IRQ_STATUS, 32'h2);
+  for (int c = 0; c < BEQ_COEFS; c++)
+    if (c == post || c == pre || c == 0 || c == BEQ_COEF_H1 || c == BEQ_COEF_L)
+      u_apb.expect_read(ctrl_limit_address(c), ctrl_limits(c, lower[c], upper[c]));
+
+  // adapting again under the new limits
+  adapt_freeze = 1'b0;
+  cycles(400);
+  adapt_freeze = 1'b1;
+  cycles(BEQ_LAT_UPDATE + 4);
+  ctrl_read_set(taps, level, h1);
+  $display("after adapting under the limits: L %0d (upper %0d), h1 %0d, c(-1) %0d, c(+1) %0d", level,
+           upper[BEQ_COEF_L], h1, taps[pre], taps[post]);
+  check(level <= upper[BEQ_COEF_L], $sformatf("L %0d above its upper limit %0d", level, upper[BEQ_COEF_L]));
+  check(h1 == lower[BEQ_COEF_H1], $sformatf("h1 %0d under crossed limits, expected the lower one %0d", h1,
+                                            lower[BEQ_COEF_H1]));
+  check(taps[post] >= lower[post] && taps[post] <= upper[post], $sformatf("c(+1) %0d outside -5 to 5", taps[post]));
+  check(taps[pre] >= lower[pre] && taps[pre] <= upper[pre],
+        $sformatf("c(-1) %0d outside %0d to %0d", taps[pre], lower[pre], upper[pre]));
+  reg_read(BEQ_REG_LIMIT_FLAGS, data);
+  check(data[BEQ_COEF_L] && data[BEQ_COEF_H1], $sformatf("LIMIT_FLAGS 0x%08h after adapting against L and h1 limits",
+                                                        data));
+  ctrl_traffic_stop();
+  check(u_dut.u_top_checker.limit_violation == '0, "checker: a coefficient outside its limits at the end");
+endtask
+
 // POWER TESTS
 
 // Adaptation in traffic under tight limits of h1 and c(1), frozen by the
@@ -748,6 +891,7 @@ task automatic run_ctrl_test(input string name, output bit known);
     "reg_adapt_reset": ctrl_test_reg_adapt_reset();
     "build_report":    ctrl_test_build_report();
     "irq_basic":       ctrl_test_irq_basic();
+    "limit_commit":    ctrl_test_limit_commit();
     "power_freeze":    ctrl_test_power_freeze();
     "power_dfe_mode":  ctrl_test_power_dfe_mode();
     "power_monitor":   ctrl_test_power_monitor();
