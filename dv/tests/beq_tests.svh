@@ -225,6 +225,7 @@ task automatic test_adapt_named(input string name);
       int limits = 0;
       for (int c = 0; c < BEQ_COEFS; c++) limits += case_writes(BEQ_REG_LIMIT0 + 12'(4 * c), 32'h0, 32'h0);
       if (limits == 0) problem = "no LIMIT write";
+      else if (case_writes(BEQ_REG_COMMIT, 32'h3, 32'h1) == 0) problem = "no commit loads the written limits";
       else if (case_reads(BEQ_REG_LIMIT_FLAGS) == 0) problem = "LIMIT_FLAGS never read";
     end
     "adapt_cold30":
