@@ -119,6 +119,23 @@ function automatic int case_reads(logic [11:0] address);
   return count;
 endfunction
 
+// Edge of the first LIMIT write of the loaded case, -1 without one.
+function automatic int case_first_limit_write();
+  foreach (u_case.apb_edge[i])
+    if (u_case.apb_write[i] && u_case.apb_addr[i] >= BEQ_REG_LIMIT0 && u_case.apb_addr[i] < BEQ_REG_LIMIT0 + 12'(4 * BEQ_COEFS))
+      return u_case.apb_edge[i];
+  return -1;
+endfunction
+
+// Edge of the first access of one kind to an address after an edge, -1 without one.
+function automatic int case_access_after(logic [11:0] address, bit write, int after);
+  if (after < 0) return -1;
+  foreach (u_case.apb_edge[i])
+    if (u_case.apb_edge[i] > after && u_case.apb_write[i] == write && u_case.apb_addr[i] == address)
+      return u_case.apb_edge[i];
+  return -1;
+endfunction
+
 function automatic bit case_starts_from_reset_set();
   for (int t = 0; t < TAPS; t++) if (u_case.set_tap(0, t) != tap_reset(t)) return 0;
   return u_case.set_level(0) == LEVEL_RESET && u_case.set_h1(0) == 0;
@@ -243,6 +260,28 @@ task automatic test_adapt_named(input string name);
       if (case_writes(BEQ_REG_ADAPT_GEAR, 32'h0, 32'h0) == 0) problem = "no ADAPT_GEAR write";
     "adapt_reset_coef":
       if (case_writes(BEQ_REG_COMMIT, 32'h2, 32'h2) == 0) problem = "no coefficient reset";
+    "adapt_limit_below": begin
+      int limit_edge = case_first_limit_write();
+      if (limit_edge < 0) problem = "no LIMIT write";
+      else if (case_access_after(BEQ_REG_COMMIT, 1'b1, limit_edge) < 0) problem = "no COMMIT after the LIMIT write";
+      else if (case_access_after(BEQ_REG_LIMIT_FLAGS, 1'b0, case_access_after(BEQ_REG_COMMIT, 1'b1, limit_edge)) < 0)
+        problem = "LIMIT_FLAGS not read after the commit";
+      else if (case_access_after(BEQ_REG_LIMIT0 + 12'(4 * BEQ_COEF_L), 1'b0, limit_edge) < 0)
+        problem = "LIMIT of L not read while the limit is a shadow";
+    end
+    "adapt_commit_beyond": begin
+      int coefficient_writes = case_writes(BEQ_REG_LEVEL, 32'h0, 32'h0) + case_writes(BEQ_REG_H1, 32'h0, 32'h0);
+      for (int t = 0; t < TAPS; t++) coefficient_writes += case_writes(tap_address(t), 32'h0, 32'h0);
+      if (coefficient_writes == 0) problem = "no coefficient write";
+      else if (case_first_limit_write() < 0) problem = "no LIMIT write";
+      else if (case_writes(BEQ_REG_COMMIT, 32'h3, 32'h1) == 0) problem = "no COMMIT write";
+      else if (case_reads(BEQ_REG_LIMIT_FLAGS) == 0) problem = "LIMIT_FLAGS never read";
+    end
+    "adapt_phase_edge":
+      if (case_writes(BEQ_REG_ADAPT_MASK, 32'h0, 32'h0) == 0) problem = "no ADAPT_MASK write";
+    "adapt_l_low", "adapt_l_high":
+      if (u_case.set_level(0) == LEVEL_RESET && case_writes(BEQ_REG_LEVEL, 32'h0, 32'h0) == 0)
+        problem = "case starts from the reset L";
     default: problem = "no such adaptation test";
   endcase
   if (problem != "") fail_now($sformatf("case %s: %s", case_name, problem));
@@ -789,6 +828,7 @@ task automatic run_test(input string name);
   else if (starts_with(name, "adapt_")) test_adapt_named(name);
   else if (starts_with(name, "conv_")) test_conv(case_of(name));
   else if (starts_with(name, "gain_adapt_")) test_gain_adapt(case_of(name));
+  else if (starts_with(name, "rx_isi_")) test_agree(case_of(name), case_mode());
   else if (starts_with(name, "agree_dfe_")) test_agree(case_of({after(name, "agree_dfe_"), "_agree"}), 1'b0);
   else if (starts_with(name, "agree_")) test_agree(case_of({after(name, "agree_"), "_agree"}), case_mode());
   else if (starts_with(name, "h05_")) test_agree(case_of({after(name, "h05_"), "_h05"}), case_mode());
