@@ -107,9 +107,11 @@ module beq_adapt #(
   localparam integer INTEG_W = BEQ_COEF_W + BEQ_ADAPT_FRAC;
   localparam integer SUM_W = INTEG_W + 2;  // integrator plus step, before the clamp
   localparam integer WHOLE_W = SUM_W - BEQ_ADAPT_FRAC;
-  localparam integer DIFF_W = WHOLE_W + 2;  // limit less two whole parts
-  localparam integer HALF = BEQ_ADAPT_FRAC / 2;  // low half of the fraction
-  localparam integer HIGH_W = BEQ_ADAPT_FRAC - HALF;
+  localparam integer DIFF_W = WHOLE_W + 1;  // limit less the whole part's sum
+  localparam integer UPPER_FLAGS = 2;  // room negative, zero
+  localparam integer LOWER_FLAGS = 3;  // room negative, zero, one
+  localparam integer SEGMENTS = 4;  // fraction segments with carries pending between them
+  localparam integer SEGMENT_W = BEQ_ADAPT_FRAC / SEGMENTS;  // the top one takes the rest
   localparam integer STEP_W = BEQ_GRAD_W + BEQ_ADAPT_FRAC;
   localparam integer DEC_SUM_W = BEQ_DEC_W + $clog2(GROUPS + 1);
   localparam integer SET_W = (1 << BEQ_U_LOG2_W) - 1;  // set counter, below the largest U
@@ -121,7 +123,6 @@ module beq_adapt #(
   localparam integer FLAGS = BEQ_LAT_UPDATE;  // adaptation flags at edges n to n+10
   localparam integer LAST_GROUP = GROUPS - 1;
   localparam [BEQ_ADAPT_FRAC-1:0] FRAC_ZERO = {BEQ_ADAPT_FRAC{1'b0}};
-  localparam [BEQ_ADAPT_FRAC-1:0] FRAC_ONES = {BEQ_ADAPT_FRAC{1'b1}};
   localparam [BEQ_PHASE_W-1:0] TAIL_PHASES = FFE_POST[BEQ_PHASE_W-1:0];  // first sampled lanes that reach the tail
   localparam integer LAST_LANE = BEQ_SAMPLE_STRIDE - 1;
   localparam integer OFFSET = 3 * GROUPS;  // the sum of 2d-3 over the groups is 2 sum(d) - 3 GROUPS
@@ -447,26 +448,52 @@ module beq_adapt #(
   end
 
   // LIMIT COMPARES
-  // Room between a limit and integrator plus step, both whole parts. The
-  // sum with a carry c is above the limit where room - c < 0, and below it
-  // where room - c > 0.
-  function [DIFF_W-1:0] limit_room(input [WHOLE_W-1:0] limit, input [WHOLE_W-1:0] integ, input [WHOLE_W-1:0] step);
+  // Room between a limit and the whole part of the sum before the carry out
+  // of the fraction. The limit less the step comes from flops and the
+  // integrator is taken from it beside the sum. The sum with that carry c is
+  // above the limit where room - c < 0, and below it where room - c > 0.
+  function [DIFF_W-1:0] less_step(input [WHOLE_W-1:0] limit, input [WHOLE_W-1:0] step);
     begin
-      limit_room = {{(DIFF_W - WHOLE_W) {limit[WHOLE_W-1]}}, limit} -
-          {{(DIFF_W - WHOLE_W) {integ[WHOLE_W-1]}}, integ} -
-          {{(DIFF_W - WHOLE_W) {step[WHOLE_W-1]}}, step};
+      less_step = {limit[WHOLE_W-1], limit} - {step[WHOLE_W-1], step};
     end
   endfunction
 
-  function exceeds(input [DIFF_W-1:0] room, input carry);
+  function [DIFF_W-1:0] limit_room(input [DIFF_W-1:0] limit_less_step, input [WHOLE_W-1:0] integ, input integ_carry);
     begin
-      exceeds = carry ? ($signed(room) < 1) : ($signed(room) < 0);
+      limit_room = limit_less_step - {integ[WHOLE_W-1], integ} - {{(DIFF_W - 1) {1'b0}}, integ_carry};
     end
   endfunction
 
-  function falls_short(input [DIFF_W-1:0] room, input carry);
+  // Place of the room: bit 0 negative, bit 1 zero, and for a lower limit
+  // bit 2 one.
+  function [UPPER_FLAGS-1:0] upper_place(input [DIFF_W-1:0] room);
     begin
-      falls_short = carry ? ($signed(room) > 1) : ($signed(room) > 0);
+      upper_place = {room == {DIFF_W{1'b0}}, room[DIFF_W-1]};
+    end
+  endfunction
+
+  function [LOWER_FLAGS-1:0] lower_place(input [DIFF_W-1:0] room);
+    begin
+      lower_place = {room == {{(DIFF_W - 1) {1'b0}}, 1'b1}, upper_place(room)};
+    end
+  endfunction
+
+  function exceeds(input [UPPER_FLAGS-1:0] place, input carry);
+    begin
+      exceeds = place[0] | (place[1] & carry);
+    end
+  endfunction
+
+  function falls_short(input [LOWER_FLAGS-1:0] place, input carry);
+    begin
+      falls_short = ~place[0] & ~place[1] & ~(place[2] & carry);
+    end
+  endfunction
+
+  // A coefficient's field on the whole part's width, sign-extended unless it is L.
+  function [WHOLE_W-1:0] widen(input [BEQ_COEF_W-1:0] field, input is_signed);
+    begin
+      widen = {{(WHOLE_W - BEQ_COEF_W) {is_signed & field[BEQ_COEF_W-1]}}, field};
     end
   endfunction
 
@@ -491,6 +518,7 @@ module beq_adapt #(
   // force (what an update clamp leaves) and on the value that a load, a
   // masked boundary or a held coefficient gives.
   genvar index;
+  genvar segment;
 
   wire [NCOEF-1:0] clamp_now;
 
@@ -512,7 +540,7 @@ module beq_adapt #(
 
         assign clamp_now[index] = 1'b0;
       end else begin : g_adapted
-        localparam IS_SIGNED = (index != COEF_L);
+        localparam [0:0] IS_SIGNED = (index != COEF_L);
         localparam integer SHIFT = (index == COEF_L || index == COEF_H1) ? 0 : BEQ_TAP_GRAD_SHIFT;
 
         // step, edge n+10
@@ -543,123 +571,206 @@ module beq_adapt #(
         end
 
         // update, edge n+11
-        // The fraction is kept in two halves with the carry between them
-        // left pending for the next update, so no carry runs the whole
-        // fraction in one cycle. The value is whole + (high + pending) *
-        // 2^HALF + low, and high + pending never reaches 2^(F-HALF), so the
-        // whole part is exact. The whole part of the sum is formed for both
-        // carries into it, and every limit compare is taken from the room
-        // between the limit and the two addends, beside the fraction's add.
-        reg  [INTEG_W-1:0] integ_q;
-        reg                pending_q;
-        wire [WHOLE_W-1:0] lower;
-        wire [WHOLE_W-1:0] upper;
-        wire [WHOLE_W-1:0] lower_next;
-        wire [WHOLE_W-1:0] upper_next;
-        wire [WHOLE_W-1:0] integ_whole;
+        // The integrator keeps carries pending for the next update: the one
+        // out of the fraction into the whole part, and one into each segment
+        // of the fraction above the lowest. Its value is (whole + whole
+        // carry) * 2^F plus every segment with its pending carry at its
+        // place. No segment plus its pending carry reaches the segment's
+        // span, so the whole part is exact. The carry out of the fraction is
+        // then a short chain over the segments, and the limit compares take
+        // the whole part's sum before that carry.
+        //
+        // A clamp, load or commit clamp does not rewrite the sum registers.
+        // It sets the override, which stands for a whole value with a
+        // fraction of zeros or ones and no pending carries, and the next
+        // update reads through it. The late clamp decisions then drive only
+        // the override and the active register.
+        reg [WHOLE_W-1:0] whole_q;
+        reg whole_carry_q;
+        reg [BEQ_ADAPT_FRAC-1:0] fraction_q;
+        reg [SEGMENTS-1:0] segment_carry_q;  // bit 0 unused, the lowest segment has none
+        reg override_q;
+        (* keep *) reg override_fraction_q;  // copy of override_q for the fraction side
+        reg [BEQ_COEF_W-1:0] override_whole_q;
+        reg override_ones_q;
+
+        wire integ_whole_carry = whole_carry_q & ~override_q;
+        wire [BEQ_ADAPT_FRAC-1:0] integ_fraction = override_fraction_q ? {BEQ_ADAPT_FRAC{override_ones_q}} : fraction_q;
+        wire [SEGMENTS-1:0] integ_segment_carry = segment_carry_q & {SEGMENTS{~override_fraction_q}};
+
         wire [WHOLE_W-1:0] step_whole = {{(SUM_W - STEP_W) {step_q[STEP_W-1]}}, step_q[STEP_W-1:BEQ_ADAPT_FRAC]};
 
-        if (IS_SIGNED) begin : g_signed
-          localparam integer PAD = WHOLE_W - BEQ_COEF_W;
-          wire [BEQ_COEF_W-1:0] field_lower = limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W];
-          wire [BEQ_COEF_W-1:0] field_upper = limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W];
-          wire [BEQ_COEF_W-1:0] field_lower_next = next_lower[BEQ_COEF_W*index+:BEQ_COEF_W];
-          wire [BEQ_COEF_W-1:0] field_upper_next = next_upper[BEQ_COEF_W*index+:BEQ_COEF_W];
-          assign lower       = {{PAD{field_lower[BEQ_COEF_W-1]}}, field_lower};
-          assign upper       = {{PAD{field_upper[BEQ_COEF_W-1]}}, field_upper};
-          assign lower_next  = {{PAD{field_lower_next[BEQ_COEF_W-1]}}, field_lower_next};
-          assign upper_next  = {{PAD{field_upper_next[BEQ_COEF_W-1]}}, field_upper_next};
-          assign integ_whole = {{PAD{integ_q[INTEG_W-1]}}, integ_q[INTEG_W-1:BEQ_ADAPT_FRAC]};
-        end else begin : g_unsigned
-          localparam integer PAD = WHOLE_W - BEQ_COEF_W;
-          assign lower       = {{PAD{1'b0}}, limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W]};
-          assign upper       = {{PAD{1'b0}}, limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W]};
-          assign lower_next  = {{PAD{1'b0}}, next_lower[BEQ_COEF_W*index+:BEQ_COEF_W]};
-          assign upper_next  = {{PAD{1'b0}}, next_upper[BEQ_COEF_W*index+:BEQ_COEF_W]};
-          assign integ_whole = {{PAD{1'b0}}, integ_q[INTEG_W-1:BEQ_ADAPT_FRAC]};
+        wire [WHOLE_W-1:0] lower = widen(limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
+        wire [WHOLE_W-1:0] upper = widen(limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
+        wire [WHOLE_W-1:0] lower_next = widen(next_lower[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
+        wire [WHOLE_W-1:0] upper_next = widen(next_upper[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
+        wire [WHOLE_W-1:0] integ_whole = override_q ? widen(override_whole_q, IS_SIGNED) : whole_q;
+
+        // Segment i generates a carry or passes one on where it is all ones.
+        // A segment that passes the carry into it on becomes zero.
+        wire [SEGMENTS:0] chain;
+        wire [SEGMENTS-1:0] segment_carry;
+        wire [BEQ_ADAPT_FRAC-1:0] fraction;
+
+        assign chain[0] = 1'b0;
+
+        for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin : g_segment
+          localparam integer LOW = segment * SEGMENT_W;
+          localparam integer WIDTH = (segment == SEGMENTS - 1) ? BEQ_ADAPT_FRAC - LOW : SEGMENT_W;
+          wire [WIDTH:0] part = {1'b0, integ_fraction[LOW+:WIDTH]} + {1'b0, step_q[LOW+:WIDTH]} +
+              {{WIDTH{1'b0}}, integ_segment_carry[segment] & (segment != 0)};
+          wire ones = &part[WIDTH-1:0];
+          wire pass = ones & chain[segment];
+          assign chain[segment+1] = part[WIDTH] | pass;
+          assign fraction[LOW+:WIDTH] = pass ? {WIDTH{1'b0}} : part[WIDTH-1:0];
+          assign segment_carry[segment] = chain[segment] & ~ones;
         end
 
-        wire [HALF:0] low_sum = {1'b0, integ_q[HALF-1:0]} + {1'b0, step_q[HALF-1:0]};
-        wire [HIGH_W:0] high_sum = {1'b0, integ_q[BEQ_ADAPT_FRAC-1:HALF]} +
-            {1'b0, step_q[BEQ_ADAPT_FRAC-1:HALF]} + {{HIGH_W{1'b0}}, pending_q};
-        wire wrap = (&high_sum[HIGH_W-1:0]) & low_sum[HALF];
-        wire carry = high_sum[HIGH_W] | wrap;
-        wire [BEQ_ADAPT_FRAC-1:0] fraction = {wrap ? {HIGH_W{1'b0}} : high_sum[HIGH_W-1:0], low_sum[HALF-1:0]};
-        wire pending_new = low_sum[HALF] & ~wrap;
-        wire [BEQ_COEF_W-1:0] whole_carry0 = integ_whole[BEQ_COEF_W-1:0] + step_whole[BEQ_COEF_W-1:0];
-        wire [BEQ_COEF_W-1:0] whole_carry1 = integ_whole[BEQ_COEF_W-1:0] + step_whole[BEQ_COEF_W-1:0] + 1'b1;
-        wire [BEQ_COEF_W-1:0] sum_whole = carry ? whole_carry1 : whole_carry0;
+        // The whole part's sum and its place against each limit are kept as
+        // nets, so that synthesis cannot fold the late carry out of the
+        // fraction into their carry chains. The carry then takes one gate to
+        // each decision and one select to the sum.
+        wire carry = chain[SEGMENTS];
+        (* keep *) wire [WHOLE_W-1:0] whole_base = integ_whole + step_whole +
+            {{(WHOLE_W - 1) {1'b0}}, integ_whole_carry};
+        (* keep *) wire [BEQ_COEF_W-1:0] whole_plus = whole_base[BEQ_COEF_W-1:0] + 1'b1;
+        wire [BEQ_COEF_W-1:0] sum_whole = carry ? whole_plus : whole_base[BEQ_COEF_W-1:0];
+        wire [BEQ_COEF_W-1:0] held_whole = integ_whole[BEQ_COEF_W-1:0] + {{(BEQ_COEF_W - 1) {1'b0}}, integ_whole_carry};
 
-        wire [DIFF_W-1:0] room_upper = limit_room(upper, integ_whole, step_whole);
-        wire [DIFF_W-1:0] room_lower = limit_room(lower, integ_whole, step_whole);
-        wire [DIFF_W-1:0] room_upper_next = limit_room(upper_next, integ_whole, step_whole);
-        wire [DIFF_W-1:0] room_lower_next = limit_room(lower_next, integ_whole, step_whole);
+        (* keep *) wire [DIFF_W-1:0] upper_less_step = less_step(upper, step_whole);
+        (* keep *) wire [DIFF_W-1:0] lower_less_step = less_step(lower, step_whole);
+        (* keep *) wire [DIFF_W-1:0] upper_next_less_step = less_step(upper_next, step_whole);
+        (* keep *) wire [DIFF_W-1:0] lower_next_less_step = less_step(lower_next, step_whole);
+
+        (* keep *) wire [UPPER_FLAGS-1:0] place_upper = upper_place(
+            limit_room(upper_less_step, integ_whole, integ_whole_carry)
+        );
+        (* keep *) wire [LOWER_FLAGS-1:0] place_lower = lower_place(
+            limit_room(lower_less_step, integ_whole, integ_whole_carry)
+        );
+        (* keep *) wire [UPPER_FLAGS-1:0] place_upper_next = upper_place(
+            limit_room(upper_next_less_step, integ_whole, integ_whole_carry)
+        );
+        (* keep *) wire [LOWER_FLAGS-1:0] place_lower_next = lower_place(
+            limit_room(lower_next_less_step, integ_whole, integ_whole_carry)
+        );
 
         // Update clamp to the limits in force, the upper limit first.
         wire crossed = $signed(upper) < $signed(lower);
         wire crossed_next = $signed(upper_next) < $signed(lower_next);
-        wire above = exceeds(room_upper, carry);
-        wire below = above ? crossed : falls_short(room_lower, carry);
+        wire above = exceeds(place_upper, carry);
+        wire below = above ? crossed : falls_short(place_lower, carry);
         wire updated = update & ~mask[index];
-        wire [INTEG_W-1:0] clamped = below ? {lower[BEQ_COEF_W-1:0], FRAC_ZERO} :
-            above ? {upper[BEQ_COEF_W-1:0], FRAC_ONES} :
-            {sum_whole, fraction};
-        wire [INTEG_W-1:0] integ_new = updated ? clamped : integ_q;
-        wire pending_next = updated ? pending_new & ~above & ~below : pending_q;
+        wire clamped = above | below;
 
         // The sum against the limits after a commit.
-        wire sum_above = exceeds(room_upper_next, carry);
-        wire sum_below = sum_above ? crossed_next : falls_short(room_lower_next, carry);
+        wire sum_above = exceeds(place_upper_next, carry);
+        wire sum_below = sum_above ? crossed_next : falls_short(place_lower_next, carry);
         wire [BEQ_COEF_W:0] sum_clamp = {
           sum_below ? lower_next[BEQ_COEF_W-1:0] : sum_above ? upper_next[BEQ_COEF_W-1:0] : sum_whole,
           sum_above | sum_below
         };
 
-        // The set's value: a load, the integrator at a boundary, or held.
-        // Only an updated coefficient at a boundary waits for the sum.
+        // The set's value apart from an updated coefficient at a boundary:
+        // a load, the integrator at a masked boundary, or held. It and both
+        // limits in force are clamped to the limits after a commit from
+        // flops, so that the update's decisions only pick among them.
         wire late = boundary_now & updated & ~load[index];
-        wire [WHOLE_W-1:0] early_value;
-
-        if (IS_SIGNED) begin : g_early_signed
-          wire [BEQ_COEF_W-1:0] early_field = load[index] ? value : boundary_now ?
-              integ_q[INTEG_W-1-:BEQ_COEF_W] : active_q;
-          assign early_value = {{(WHOLE_W - BEQ_COEF_W) {early_field[BEQ_COEF_W-1]}}, early_field};
-        end else begin : g_early_unsigned
-          wire [BEQ_COEF_W-1:0] early_field = load[index] ? value : boundary_now ?
-              integ_q[INTEG_W-1-:BEQ_COEF_W] : active_q;
-          assign early_value = {{(WHOLE_W - BEQ_COEF_W) {1'b0}}, early_field};
-        end
+        wire [BEQ_COEF_W-1:0] early_field = load[index] ? value : boundary_now ? held_whole : active_q;
+        wire [WHOLE_W-1:0] early_value = widen(early_field, IS_SIGNED);
 
         wire [BEQ_COEF_W:0] early_clamp = commit_clamp(early_value, lower_next, upper_next);
         wire [BEQ_COEF_W:0] upper_clamp = commit_clamp(upper, lower_next, upper_next);
         wire [BEQ_COEF_W:0] lower_clamp = commit_clamp(lower, lower_next, upper_next);
-        wire [BEQ_COEF_W:0] late_clamp = below ? lower_clamp : above ? upper_clamp : sum_clamp;
-        wire [BEQ_COEF_W:0] set_clamp = late ? late_clamp : early_clamp;
-        wire [BEQ_COEF_W-1:0] set_value = late ? integ_new[INTEG_W-1-:BEQ_COEF_W] : early_value[BEQ_COEF_W-1:0];
-        wire set_clamped = commit & set_clamp[0];
+        wire early_commit = commit & early_clamp[0];
+        wire upper_commit = commit & upper_clamp[0];
+        wire lower_commit = commit & lower_clamp[0];
+        wire sum_commit = commit & sum_clamp[0];
+        wire [BEQ_COEF_W-1:0] early_set = early_commit ? early_clamp[BEQ_COEF_W:1] : early_field;
+        wire [BEQ_COEF_W-1:0] upper_set = upper_commit ? upper_clamp[BEQ_COEF_W:1] : upper[BEQ_COEF_W-1:0];
+        wire [BEQ_COEF_W-1:0] lower_set = lower_commit ? lower_clamp[BEQ_COEF_W:1] : lower[BEQ_COEF_W-1:0];
+        wire [BEQ_COEF_W-1:0] sum_set = sum_commit ? sum_clamp[BEQ_COEF_W:1] : sum_whole;
 
-        assign clamp_now[index] = (updated & ~load[index] & (above | below)) | set_clamped;
+        // Next override and active set. Without an update, or under a load,
+        // only a commit clamp overrides the integrator. An update that
+        // clamps overrides it with the limit, or with the commit clamp of
+        // the value that the set takes.
+        reg override_next;
+        reg [BEQ_COEF_W-1:0] override_whole_next;
+        reg override_ones_next;
+        reg [BEQ_COEF_W-1:0] active_next;
+        reg clamp_next;
+
+        always @(*) begin
+          active_next         = early_set;
+          override_next       = override_q | early_commit;
+          override_whole_next = early_commit ? early_set : override_whole_q;
+          override_ones_next  = override_ones_q & ~early_commit;
+          clamp_next          = early_commit;
+          if (load[index]) begin
+            override_next       = 1'b1;
+            override_whole_next = early_set;
+            override_ones_next  = 1'b0;
+          end else if (late) begin
+            if (below) begin
+              active_next         = lower_set;
+              override_next       = 1'b1;
+              override_whole_next = lower_set;
+              override_ones_next  = 1'b0;
+              clamp_next          = 1'b1;
+            end else if (above) begin
+              active_next         = upper_set;
+              override_next       = 1'b1;
+              override_whole_next = upper_set;
+              override_ones_next  = ~upper_commit;
+              clamp_next          = 1'b1;
+            end else begin
+              active_next         = sum_set;
+              override_next       = sum_commit;
+              override_whole_next = sum_set;
+              override_ones_next  = 1'b0;
+              clamp_next          = sum_commit;
+            end
+          end else if (updated) begin
+            override_next       = clamped | early_commit;
+            override_whole_next = early_commit ? early_set : below ? lower[BEQ_COEF_W-1:0] : upper[BEQ_COEF_W-1:0];
+            override_ones_next  = ~early_commit & ~below;
+            clamp_next          = clamped | early_commit;
+          end
+        end
+
+        assign clamp_now[index] = clamp_next;
+
+        // The sums load on every update, the override where an update
+        // clamps, a commit clamps or a load wins.
+        always @(posedge gclk or negedge rst_n) begin
+          if (!rst_n) begin
+            whole_q         <= {WHOLE_W{1'b0}};
+            whole_carry_q   <= 1'b0;
+            fraction_q      <= FRAC_ZERO;
+            segment_carry_q <= {SEGMENTS{1'b0}};
+          end else if (updated) begin
+            whole_q         <= whole_base;
+            whole_carry_q   <= carry;
+            fraction_q      <= fraction;
+            segment_carry_q <= segment_carry;
+          end
+        end
 
         always @(posedge gclk or negedge rst_n) begin
           if (!rst_n) begin
-            integ_q   <= {RESET_VALUE, FRAC_ZERO};
-            pending_q <= 1'b0;
-            active_q  <= RESET_VALUE;
+            override_q          <= 1'b1;
+            override_fraction_q <= 1'b1;
+            override_whole_q    <= RESET_VALUE;
+            override_ones_q     <= 1'b0;
+            active_q            <= RESET_VALUE;
           end else begin
-            if (set_clamped) begin
-              integ_q   <= {set_clamp[BEQ_COEF_W:1], FRAC_ZERO};
-              pending_q <= 1'b0;
-              active_q  <= set_clamp[BEQ_COEF_W:1];
-            end else if (load[index]) begin
-              integ_q   <= {value, FRAC_ZERO};
-              pending_q <= 1'b0;
-              active_q  <= value;
-            end else begin
-              integ_q   <= integ_new;
-              pending_q <= pending_next;
-              if (boundary_now) begin
-                active_q <= set_value;
-              end
+            override_q          <= override_next;
+            override_fraction_q <= override_next;
+            override_whole_q    <= override_whole_next;
+            override_ones_q     <= override_ones_next;
+            if (load[index] || boundary_now || commit) begin
+              active_q <= active_next;
             end
           end
         end

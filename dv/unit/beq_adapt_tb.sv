@@ -124,6 +124,8 @@ module beq_adapt_tb;
   int commit_clamps_held = 0;
   int commit_clamps_boundary = 0;
   int commit_clamps_reset = 0;
+  int commit_clamps_after_update = 0;  // the update clamped the value that the commit clamps again
+  int commit_clamps_after_upper = 0;  // the same with the update at its upper limit
   int phase14_next = 0;
   int phase15_next = 0;
   int phase15_next_invalid = 0;
@@ -259,6 +261,7 @@ module beq_adapt_tb;
     int mu;
     longint next_integ[NCOEF];
     bit [NCOEF-1:0] clamped;
+    bit [NCOEF-1:0] clamped_upper;
 
     // word sampled at this edge
     word.seen  = 1'b1;
@@ -303,6 +306,7 @@ module beq_adapt_tb;
     mu = step_mu;
     at_boundary = update && (set_count + 1 >= (1 << u_log2));
     clamped = '0;
+    clamped_upper = '0;
     for (int index = 0; index < NCOEF; index++) begin
       next_integ[index] = integ[index];
       if (index == MAIN || !update || mask[index]) continue;
@@ -335,6 +339,7 @@ module beq_adapt_tb;
         if (value > upper) begin
           value = upper;
           clamped[index] = 1'b1;
+          clamped_upper[index] = 1'b1;
           clamps_upper++;
           if (upper < lower) clamps_crossed++;
         end
@@ -380,6 +385,8 @@ module beq_adapt_tb;
       for (int index = 0; index < NCOEF; index++) begin
         int value;
         bit moved;
+        bit update_clamped;
+        update_clamped = clamped[index];
         if (index == MAIN) continue;
         lower_in_force[index] = lower_pending[index];
         upper_in_force[index] = upper_pending[index];
@@ -399,7 +406,11 @@ module beq_adapt_tb;
           clamped[index] = 1'b1;
           if (coef_reset) commit_clamps_reset++;
           else if (load[index]) commit_clamps_loaded++;
-          else if (at_boundary && !mask[index]) commit_clamps_boundary++;
+          else if (at_boundary && !mask[index]) begin
+            commit_clamps_boundary++;
+            if (update_clamped) commit_clamps_after_update++;
+            if (clamped_upper[index]) commit_clamps_after_upper++;
+          end
           else commit_clamps_held++;
         end
       end
@@ -466,6 +477,8 @@ module beq_adapt_tb;
   int valid_percent = 90;
   int freeze_rate = 200;
   int commit_rate = 60;
+  bit dense_commits = 1'b0;
+  bit small_steps = 1'b0;  // a gear write for steps below one LSB, so fractions show
   bit pending_gear = 1'b0;
   bit [3:0] next_mu_fast;
   bit [3:0] next_mu_slow;
@@ -518,6 +531,14 @@ module beq_adapt_tb;
     valid_percent = ($urandom_range(3, 0) == 0) ? 60 : 95;
     freeze_rate = ($urandom_range(1, 0) == 0) ? 80 : 400;
     commit_rate = ($urandom_range(1, 0) == 0) ? 30 : 150;
+    // Now and then commits and limit writes come every few words, so that
+    // commits meet boundaries whose updates were clamped.
+    dense_commits = ($urandom_range(3, 0) == 0);
+    if (dense_commits) begin
+      commit_rate = 5;
+      u_log2 = 3'd0;
+      small_steps = ($urandom_range(1, 0) == 0);
+    end
     mask = ($urandom_range(2, 0) == 0) ? NCOEF'($urandom()) : '0;
     for (int index = 0; index < NCOEF; index++) random_limits(index);
     if ($urandom_range(2, 0) == 0) begin
@@ -586,11 +607,18 @@ module beq_adapt_tb;
     if (adapt_enable && set_count > 0 && !adapt_freeze && was_frozen) freeze_falls_mid_set++;
     if ($urandom_range(499, 0) == 0) adapt_enable = ~adapt_enable;
     if ($urandom_range(699, 0) == 0) mask = NCOEF'($urandom());
-    if ($urandom_range(199, 0) == 0) random_limits($urandom_range(NCOEF - 1, 0));
+    if ($urandom_range(dense_commits ? 3 : 199, 0) == 0) random_limits($urandom_range(NCOEF - 1, 0));
     if ($urandom_range(999, 0) == 0) u_log2 = 3'($urandom_range(7, 0));
 
     // ADAPT_GEAR write; the new values are seen from the next cycle
-    if ($urandom_range(299, 0) == 0) begin
+    if (small_steps) begin
+      small_steps    = 1'b0;
+      gear_restart   = 1'b1;
+      pending_gear   = 1'b1;
+      next_mu_fast   = 4'($urandom_range(9, 6));
+      next_mu_slow   = 4'($urandom_range(11, 7));
+      next_fast_sets = 16'($urandom_range(12, 1));
+    end else if ($urandom_range(299, 0) == 0) begin
       gear_restart   = 1'b1;
       pending_gear   = 1'b1;
       next_mu_fast   = 4'($urandom_range(4, 0));
@@ -761,9 +789,9 @@ module beq_adapt_tb;
              coef_resets, freeze_rises_mid_set, freeze_falls_mid_set, quiet_cycles);
     $display("frozen cycles %0d, gate open in %0d of them with nothing in flight", frozen_cycles,
              frozen_gate_cycles);
-    $display("commits of limits alone %0d; commit clamps loaded %0d held %0d boundary %0d reset %0d",
+    $display("commits of limits alone %0d; commit clamps loaded %0d held %0d boundary %0d (%0d after an update clamp, %0d of them upper) reset %0d",
              limit_commits, commit_clamps_loaded, commit_clamps_held, commit_clamps_boundary,
-             commit_clamps_reset);
+             commit_clamps_after_update, commit_clamps_after_upper, commit_clamps_reset);
     $display("updates at phase 14 %0d, at phase 15 with the next word's lanes %0d and with zeros %0d",
              phase14_next, phase15_next, phase15_next_invalid);
     if (hits_u[0] == 0 || hits_u[3] == 0 || hits_u[7] == 0) fail("a set size was not covered");
@@ -777,7 +805,8 @@ module beq_adapt_tb;
     if (freeze_rises_mid_set == 0 || freeze_falls_mid_set == 0) fail("freeze not covered mid-set");
     if (quiet_cycles == 0) fail("the gate was never checked");
     if (limit_commits == 0) fail("no commit of limits alone");
-    if (commit_clamps_loaded == 0 || commit_clamps_held == 0 || commit_clamps_boundary == 0)
+    if (commit_clamps_loaded == 0 || commit_clamps_held == 0 || commit_clamps_boundary == 0 ||
+        commit_clamps_after_update == 0)
       fail("commit clamps not covered");
     if (phase14_next == 0 || phase15_next == 0 || phase15_next_invalid == 0)
       fail("updates at phases 14 and 15 not covered");
