@@ -83,8 +83,10 @@ module beq_monitor #(
 
   localparam integer GROUP_W = BEQ_SAMPLE_STRIDE * BEQ_DEC_W;
   localparam integer COUNT_W = (1 << BEQ_WIN_W) - 1;  // positions of the longest period
-  localparam integer ABS_W = $clog2(BEQ_ERR_SAT + 1);
-  localparam [ABS_W-1:0] ABS_MAX = BEQ_ERR_SAT[ABS_W-1:0];
+  localparam integer CLIP_W = $clog2(BEQ_ERR_SAT + 1) + 1;  // clipped error, signed
+  localparam integer ERR_LOW_VALUE = -BEQ_ERR_SAT;
+  localparam signed [BEQ_Z_W-1:0] ERR_HIGH = BEQ_ERR_SAT[BEQ_Z_W-1:0];
+  localparam signed [BEQ_Z_W-1:0] ERR_LOW = ERR_LOW_VALUE[BEQ_Z_W-1:0];
   localparam integer FLIGHT = BEQ_LAT_DISAGREE - BEQ_LAT_MON;  // edges a window word keeps the gate open
   localparam integer FLIGHT_W = $clog2(FLIGHT + 1);
   localparam [FLIGHT_W-1:0] FLIGHT_LOAD = FLIGHT[FLIGHT_W-1:0];
@@ -163,7 +165,10 @@ module beq_monitor #(
   wire [PRODUCTS_W-1:0] level_products = {level_three, level_one, -level_one, -level_three};
   wire [PRODUCTS_W-1:0] isi_products = {isi_three, isi_one, -isi_one, -isi_three};
 
-  wire [SAMPLED*ABS_W-1:0] magnitudes;
+  // The error is clipped to +-1023 with its sign, whose square is that of
+  // |e| saturated at 1023, so no absolute value is taken before the take
+  // register.
+  wire [SAMPLED*CLIP_W-1:0] clipped;
   wire [SAMPLE_DEC_W-1:0] sample_dec;
 
   genvar group;
@@ -180,7 +185,8 @@ module beq_monitor #(
       wire signed [BEQ_Z_W-1:0] isi_term = isi_products[prior*BEQ_Z_W+:BEQ_Z_W];
       wire signed [BEQ_Z_W-1:0] level_term = level_products[decision*BEQ_Z_W+:BEQ_Z_W];
       wire signed [BEQ_Z_W-1:0] error = sample - isi_term - level_term;
-      wire [BEQ_Z_W-1:0] magnitude = error[BEQ_Z_W-1] ? -error : error;
+      wire too_high = error > ERR_HIGH;
+      wire too_low = error < ERR_LOW;
 
       if (group == 0) begin : g_first
         assign extended = {dfe_dec[GROUP_W-1:0], dfe_prior};
@@ -188,17 +194,17 @@ module beq_monitor #(
         assign extended = dfe_dec[group*GROUP_W-BEQ_DEC_W+:GROUP_W+BEQ_DEC_W];
       end
 
-      assign magnitudes[group*ABS_W+:ABS_W] = (magnitude > {{(BEQ_Z_W - ABS_W) {1'b0}}, ABS_MAX}) ?
-          ABS_MAX : magnitude[ABS_W-1:0];
+      assign clipped[group*CLIP_W+:CLIP_W] = too_high ? ERR_HIGH[CLIP_W-1:0] :
+          too_low ? ERR_LOW[CLIP_W-1:0] : error[CLIP_W-1:0];
       assign sample_dec[group*BEQ_DEC_W+:BEQ_DEC_W] = decision;
     end
   endgenerate
 
   // TAKE STAGE, EDGE N+10
-  reg [SAMPLED*ABS_W-1:0] magnitudes_t;
+  reg [SAMPLED*CLIP_W-1:0] clipped_t;
 
   always @(posedge gclk) begin
-    magnitudes_t <= magnitudes;
+    clipped_t <= clipped;
   end
 
   // DELAY LINE TO THE DATA PORT
@@ -228,8 +234,8 @@ module beq_monitor #(
 
   generate
     for (group = 0; group < SAMPLED; group = group + 1) begin : g_square
-      wire [ABS_W-1:0] value = magnitudes_t[group*ABS_W+:ABS_W];
-      wire [BEQ_ERR_SQ_W-1:0] square = value * value;
+      wire signed [CLIP_W-1:0] value = clipped_t[group*CLIP_W+:CLIP_W];
+      wire signed [BEQ_ERR_SQ_W-1:0] square = value * value;  // at most 1023^2
       assign squares[group*TREE_IN_W+:TREE_IN_W] = {1'b0, square};
     end
   endgenerate
