@@ -297,7 +297,7 @@ adapt-sweep:
 	$(PYTHON) dv/eqmodel/adapt_target.py --sweep --jobs $(JOBS)
 
 adapt-study:
-	$(PYTHON) dv/eqmodel/adapt_study.py --write
+	$(PYTHON) dv/eqmodel/adapt_study.py --write --jobs $(JOBS)
 
 check-beq-header:
 	$(PYTHON) dv/tests/beq_check_header.py

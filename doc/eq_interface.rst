@@ -295,17 +295,28 @@ decisions and error sign for it:
 - ``x(k - j)`` the ADC sample as the FFE takes it (zero in an invalid word and
   before the first word after reset). For the pre-cursor taps of the last two
   lanes of a word these are lanes 0 and 1 of the next word, and for the
-  post-cursor taps of the first lanes the last lanes of the previous word.
+  post-cursor taps of the first lanes the last lanes of the previous word;
+- ``r = 8·x(k - 1) - L·a1``, the residual of the previous sample in quarters
+  of a y LSB, with ``L`` of word ``n`` (13 bits hold it).
 
 The update sum of each adapted coefficient over the sampled lanes of the
 word is
 
-- tap ``c(j)``, ``j ≠ 0``: ``u = sum of -se·x(k - j)``
+- tap ``c(j)``, ``j ≠ 0`` and ``j ≠ 1``: ``u = sum of -se·x(k - j)``
+- tap ``c(+1)``: ``u = sum of -se·r``
 - ``L``: ``u = sum of se·a0``
 - ``h1``: ``u = sum of se·a1``
 
-so ``|u| <= 64·LANES/16`` for a tap and ``|u| <= 3·LANES/16`` for ``L`` and
-``h1``.
+so ``|u| <= 64·LANES/16`` for a tap, ``|u| <= 3581·LANES/16`` for ``c(+1)``
+(16 bits at 112 lanes) and ``|u| <= 3·LANES/16`` for ``L`` and ``h1``.
+
+The tap ``c(+1)`` regresses on the residual because ``x(k - 1)`` is nearly a
+multiple of ``a(k - 1)``. On ``x(k - 1)`` the pair ``c(+1)`` and ``h1`` can
+only move together along one direction whose gradient is the small noise
+correlation of neighbouring samples, and on the 12 channels that direction
+did not converge within 2^20 symbols. The residual leaves the fixed point
+unchanged, because ``h1`` already drives the correlation of ``se`` with
+``a1`` to zero.
 
 *Integrators.* Every adapted coefficient has an integrator ``I`` with
 ``F = 20`` fraction bits below the coefficient's LSB; the coefficient it
@@ -315,7 +326,7 @@ takes
 
 ``I' = I + ((u·2^F) >>> (mu + G))``
 
-where ``mu`` is the gear's step shift (0 to 15), ``G = 5`` for the taps and
+where ``mu`` is the gear's step shift (0 to 15), ``G = 2`` for the taps and
 ``G = 0`` for ``L`` and ``h1``, and the shift is arithmetic (rounding toward
 minus infinity). ``I'`` is then clamped to
 the coefficient's limits ``lo`` and ``hi`` (its LIMIT register): above
@@ -351,6 +362,16 @@ update cycle.
 Adaptation results are not exact copies of an ideal LMS: the model of the
 block replays these rules, and a change of any of them is a change of this
 specification.
+
+The rule, ``G`` and the gear reset values were chosen with the reference
+model on the 12 channels (``make adapt-study``). From the reset coefficients
+and with the reset gears, the MSE of the last monitor window within 2^20
+symbols lies 0.10 to 0.63 dB above the floating-point MMSE. With ``c(+1)`` on
+``x(k - 1)`` and the best step shifts and gears that we found, sign-error LMS
+came within 1 dB on 6 of the channels and LMS on the error value saturated
+to 4 bits on 4, because it diverged on some channels. LMS on the saturated
+error with ``c(+1)`` on the residual also met the target, with less margin
+and 7 small multipliers a coefficient.
 
 Monitors
 --------
@@ -499,8 +520,8 @@ offset  name          type  fields (reset value)
                             Coefficient set); reads 0
 0x024   ADAPT_CTRL    RW    [0] EN adaptation enable (0), [6:4] U_LOG2, a set
                             every ``2^U_LOG2`` adaptation words (0)
-0x028   ADAPT_GEAR    RW    [3:0] MU_FAST (4), [7:4] MU_SLOW (8), [31:16]
-                            FAST_SETS (2048); a write restarts the fast gear
+0x028   ADAPT_GEAR    RW    [3:0] MU_FAST (6), [7:4] MU_SLOW (10), [31:16]
+                            FAST_SETS (6144); a write restarts the fast gear
 0x02C   ADAPT_MASK    RW    [12:0] one bit a coefficient index, 1 holds the
                             coefficient's integrator (0); bit 2 (the main tap)
                             reads 0

@@ -152,6 +152,8 @@ class Engine:
         self.lanes = stim.lanes
         self.ntaps = stim.post + 3
         self.adapted = [c for c in range(self.ntaps) if c != MAIN] + [LEVEL, H1]
+        self.tap_shift = TAP_SHIFT
+        self.residual = True
         words = stim.adc.shape[0]
         last_read = max([e for e, _ in stim.reads] + [max(stim.writes, default=0)])
         self.edges = max(words, last_read + 1) + tail
@@ -233,21 +235,33 @@ class Engine:
         chain = np.concatenate([[previous], dec[:-1]])
         error = out["e"][0][lane]
         counts = self.update_sums(error, model.AMPLITUDE[dec[lane]], model.AMPLITUDE[chain[lane]],
-                                  x, lanes + lane)
+                                  x, lanes + lane, coefs[LEVEL])
         square = int(np.sum(np.minimum(np.abs(error), ERR_SAT) ** 2))
         last = out["last"] if self.valid[n] else previous
         return {"counts": counts, "square": square, "lane": lane, "dec": dec[lane], "y": y}, last
 
-    def update_sums(self, error, a0, a1, x, position):
-        """Update sums u of every coefficient index from the sampled lanes' errors, decisions and samples.
+    def regressors(self, x, position, a1, level):
+        """Regressor of every tap index (j + PRE) at the sampled symbols.
 
         x is the flat record of the previous, the current and the next word, and position the sampled
-        symbols' places in it."""
+        symbols' places in it. c(+1) takes the residual 8x(k-1) - L a(k-1) in quarter LSBs, because x(k-1)
+        itself is nearly a multiple of a(k-1): c(+1) and h1 would then move along one slow direction only."""
+        out = {}
+        for j in range(-model.PRE, self.stim.post + 1):
+            if j == 0:
+                continue
+            sample = x[position - j]
+            if j == 1 and self.residual:
+                sample = (sample << (model.LEVEL_FRAC + 1)) - level * a1
+            out[j + model.PRE] = sample
+        return out
+
+    def update_sums(self, error, a0, a1, x, position, level):
+        """Update sums u of every coefficient index from the sampled lanes' errors, decisions and samples."""
         se = np.where(error < 0, -1, 1)
         counts = [0] * COEFS
-        for j in range(-model.PRE, self.stim.post + 1):
-            if j != 0:
-                counts[j + model.PRE] = int(np.sum(-se * x[position - j]))
+        for index, regressor in self.regressors(x, position, a1, level).items():
+            counts[index] = int(np.sum(-se * regressor))
         counts[LEVEL] = int(np.sum(se * a0))
         counts[H1] = int(np.sum(se * a1))
         return counts
@@ -435,7 +449,7 @@ class Engine:
                     if seen_mask >> c & 1:
                         continue
                     lo, hi = limit_pair(c, seen_limits[c])
-                    shift = mu + (TAP_SHIFT if c < self.ntaps else 0)
+                    shift = mu + (self.tap_shift if c < self.ntaps else 0)
                     value = self.integ[c] + ((info[n]["counts"][c] << FRAC) >> shift)
                     if value > (hi << FRAC) + (1 << FRAC) - 1:
                         value = (hi << FRAC) + (1 << FRAC) - 1

@@ -19,8 +19,8 @@ POST = 5
 LIMIT_DB = 1.0
 CHANNELS_NEEDED = 11
 HELD_WORDS = 3 << adapt_cases.CONV_WIN
-SWEEP = [(4, 6, 2048, 0), (4, 10, 2048, 0), (3, 8, 512, 0), (5, 8, 2048, 0), (4, 8, 2048, 2), (2, 6, 256, 0),
-         (6, 10, 4096, 0)]
+SWEEP = [(5, 10, 6144, 0), (7, 10, 6144, 0), (6, 9, 6144, 0), (6, 11, 6144, 0), (6, 10, 4096, 0),
+         (6, 10, 8000, 0), (6, 10, 6144, 1), (6, 10, 6144, 2)]
 
 
 def record_mmse(levels, adc):
@@ -45,9 +45,8 @@ def measure(task):
                           0, writes, [], [])
     engine = adapt.Engine(stim, tail=adapt.LAT_MSE + 1)
     result = engine.run()
-    samples = (1 << adapt_cases.CONV_WIN) * LANES // adapt.STRIDE
     last = [w for w in result.windows if (w[0] + 1) * LANES <= adapt_cases.CONV_SYMBOLS][-1]
-    mse = last[1] / samples
+    mse = last[1] / window_samples()
     own = record_mmse(sent.reshape(-1), adc.reshape(-1))
     held = held_mse(chan, adc[:HELD_WORDS])
     final = [int(v) for v in engine.used[words - 1][:POST + 3]] + [int(engine.used[words - 1][adapt.LEVEL]),
@@ -57,14 +56,19 @@ def measure(task):
 
 def held_mse(chan, adc):
     """MSE per sample of the channel file's MMSE set, rounded to the coefficient formats and not adapted."""
-    solution = chan.solution(POST, "mmse")
+    solution = gen_cases.solution(chan, POST, "mmse")
     words = adc.shape[0]
     writes = {0: (adapt.ADDR["MON_CTRL"], adapt.mon_word(1, adapt_cases.CONV_WIN, adapt_cases.CONV_WIN))}
     set0 = adapt.set_to_coefs(solution.taps, solution.level, solution.h1)
     stim = adapt.Stimulus(LANES, POST, adapt_cases.code_for(chan, POST), adc, np.ones(words, dtype=bool), set0,
                           0, writes, [], [])
     result = adapt.Engine(stim, tail=adapt.LAT_MSE + 1).run()
-    return np.mean([w[1] for w in result.windows]) / ((1 << adapt_cases.CONV_WIN) * LANES // adapt.STRIDE)
+    return np.mean([w[1] for w in result.windows]) / window_samples()
+
+
+def window_samples():
+    """Samples of a monitor window, in quarter LSBs squared, so that the MSE divides to y LSBs squared."""
+    return (1 << adapt_cases.CONV_WIN) * LANES // adapt.STRIDE * model.LEVEL_ONE ** 2
 
 
 def table(rows, channel_set):
@@ -72,7 +76,7 @@ def table(rows, channel_set):
     within = 0
     for index, gears, mse, own, final, held in sorted(rows):
         chan = channel_set[index]
-        mmse = chan.solution(POST, "mmse").mse
+        mmse = gen_cases.solution(chan, POST, "mmse").mse
         excess = 10 * np.log10(mse / mmse)
         within += excess <= LIMIT_DB
         lines.append(f"{chan.name} {chan.loss_db:5.2f} dB  mse {mse:7.3f}  mmse {mmse:7.3f} ({own:7.3f} on the"
@@ -117,7 +121,7 @@ def write_table(rows, gears, channel_set):
     ]
     for index, g, mse, own, _, held in sorted(r for r in rows if r[1] == gears):
         chan = channel_set[index]
-        mmse = chan.solution(POST, "mmse").mse
+        mmse = gen_cases.solution(chan, POST, "mmse").mse
         lines.append(f"{chan.name} {chan.loss_db:.2f} {mse:.3f} {mmse:.3f} {own:.3f} {10 * np.log10(mse / mmse):.2f}"
                      f" {held:.3f} {10 * np.log10(held / mmse):.2f}")
     TABLE_FILE.write_text("\n".join(lines) + "\n")

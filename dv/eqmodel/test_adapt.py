@@ -7,9 +7,9 @@ from .adapt import ADDR, H1, LEVEL
 # Every word of these records has the same sample x = 20 on all 16 lanes, the reset set and h1 = 0, so
 # y = (256 * 20 + 64) >>> 7 = 40, z = 160 in quarter LSBs, P = 0, every decision is level index 2 (a = +1)
 # and every error is 160 - 128 = +32. The error sign is therefore +1, so with one sampled lane a word the
-# update sums are +1 for L and h1 and -20 for the taps. At MU 0 an update moves L and h1 by one LSB and
-# the taps by 20/32 LSB. Words up to 12 use the reset set, so the updates at edges 12 to 23 (words 1 to
-# 12) all have these sums. The adaptation enable is written at edge 0, so word 1 is the first adaptation
+# update sums are +1 for L and h1 and -20 for the taps, except c(+1), whose residual is 8 * 20 - 128 = 32
+# and whose sum is -32. At MU 0 an update moves L and h1 by one LSB and the taps by 20/4 and 32/4 LSBs.
+# Words up to 12 use the reset set, so the updates at edges 12 to 23 (words 1 to 12) all have these sums. The adaptation enable is written at edge 0, so word 1 is the first adaptation
 # word and its update edge is 12.
 
 LANES = 16
@@ -40,11 +40,11 @@ def test_one_update_moves_every_adapted_coefficient_one_step():
     engine, _, _ = run()
     assert used(engine, 12, LEVEL) == 128 and used(engine, 12, H1) == 0
     assert used(engine, 13, LEVEL) == 129 and used(engine, 13, H1) == 1
-    assert [used(engine, 13, c) for c in TAPS] == [-1] * len(TAPS)
+    assert [used(engine, 13, c) for c in TAPS] == [-8 if c == 3 else -5 for c in TAPS]
     assert used(engine, 13, model.PRE) == 256
-    # words 1 to 12 give the same sums, one LSB a set for L and 0.625 for the taps at MU 0
+    # words 1 to 12 give the same sums
     assert [used(engine, 13 + i, LEVEL) for i in range(12)] == list(range(129, 141))
-    assert [used(engine, 13 + i, 3) for i in range(5)] == [-1, -2, -2, -3, -4]
+    assert [used(engine, 13 + i, 4) for i in range(4)] == [-5, -10, -15, -20]
 
 
 def test_mu_scales_the_step():
@@ -52,9 +52,9 @@ def test_mu_scales_the_step():
     # 1/16 LSB an update: L reaches 129 after 16 updates, at edge 27, so word 28 is the first with 129
     assert used(engine, 27, LEVEL) == 128
     assert used(engine, 28, LEVEL) == 129
-    # taps move 20/512 LSB an update: a negative fraction floors to -1 at once, and the 26th update, at
-    # edge 37, passes -1
-    assert [used(engine, w, 3) for w in (12, 13, 37, 38)] == [0, -1, -1, -2]
+    # taps move 20/64 LSB an update: a negative fraction floors to -1 at once, and the fourth update, at
+    # edge 15, passes -1
+    assert [used(engine, w, 4) for w in (12, 13, 15, 16)] == [0, -1, -1, -2]
 
 
 def test_register_read_returns_the_value_before_its_edge():
@@ -63,24 +63,24 @@ def test_register_read_returns_the_value_before_its_edge():
     assert got[(12, ADDR["LEVEL"])] == 128
     assert got[(13, ADDR["LEVEL"])] == 129
     assert got[(14, ADDR["H1"])] == 2
-    assert got[(15, ADDR["TAP0"] + 12)] == 0xFFFFFFFE
+    assert got[(15, ADDR["TAP0"] + 12)] == 0xFFFFFFE8
 
 
 def test_clamp_at_each_end_sets_flags_and_interrupt():
     writes = {
         2: (ADDR["LIMIT0"] + 4 * LEVEL, adapt.limit_word(0, 129, LEVEL)),
-        3: (ADDR["LIMIT0"] + 4 * 3, adapt.limit_word(-1, 511)),
+        3: (ADDR["LIMIT0"] + 4 * 4, adapt.limit_word(-9, 511)),
         4: (ADDR["IRQ_ENABLE"], adapt.IRQ_LIMIT),
         5: (ADDR["COMMIT"], 1),
     }
     reads = [(14, ADDR["LIMIT_FLAGS"]), (15, ADDR["LIMIT_FLAGS"]), (16, ADDR["IRQ_STATUS"])]
     engine, result, got = run(writes=writes, reads=reads)
-    # L 129, then held at 129; c(+1) -1 (-0.625), then held at -1 (-1.25 clamped); both clamp first at 13
+    # L 129, then held at 129; c(+2) -5, then held at -9 (-10 clamped); both clamp first at 13
     assert [used(engine, w, LEVEL) for w in (13, 14, 15, 16)] == [129, 129, 129, 129]
-    assert [used(engine, w, 3) for w in (13, 14, 15, 16)] == [-1, -1, -1, -1]
-    assert used(engine, 15, 4) == -2 and used(engine, 16, 4) == -3
+    assert [used(engine, w, 4) for w in (13, 14, 15, 16)] == [-5, -9, -9, -9]
+    assert used(engine, 15, 5) == -15 and used(engine, 16, 5) == -20
     assert got[(14, ADDR["LIMIT_FLAGS"])] == 0
-    assert got[(15, ADDR["LIMIT_FLAGS"])] == (1 << LEVEL) | (1 << 3)
+    assert got[(15, ADDR["LIMIT_FLAGS"])] == (1 << LEVEL) | (1 << 4)
     assert got[(16, ADDR["IRQ_STATUS"])] == adapt.IRQ_LIMIT
     assert result.irq[14] == 0 and result.irq[15] == 1
 
@@ -151,7 +151,7 @@ def test_commit_wins_over_an_update_of_the_same_coefficient():
     writes = {13: (ADDR["LEVEL"], 200), 14: (ADDR["COMMIT"], 1)}
     engine, _, _ = run(writes=writes)
     assert used(engine, 14, LEVEL) == 130
-    assert used(engine, 15, LEVEL) == 200 and used(engine, 15, 3) == -2 and used(engine, 15, H1) == 3
+    assert used(engine, 15, LEVEL) == 200 and used(engine, 15, 3) == -24 and used(engine, 15, H1) == 3
     assert used(engine, 16, LEVEL) == 201
 
 
@@ -224,10 +224,11 @@ def test_error_saturates_at_1023_before_the_square():
 
 
 def test_settle_count_restarts_on_a_move_of_two():
-    writes = {2: (ADDR["SETTLE_CTRL"], 1), 3: (ADDR["IRQ_ENABLE"], adapt.IRQ_SETTLED)}
+    writes = {2: (ADDR["SETTLE_CTRL"], 1), 3: (ADDR["IRQ_ENABLE"], adapt.IRQ_SETTLED),
+              4: (ADDR["ADAPT_MASK"], sum(1 << c for c in TAPS))}
     reads = [(14, ADDR["ADAPT_STATUS"]), (15, ADDR["ADAPT_STATUS"]), (16, ADDR["ADAPT_STATUS"])]
     _, result, got = run(writes=writes, reads=reads)
-    # L 129 at edge 12 is within 1 of 128 (count 1, flag at 13), 130 at 13 is not (restart at 14)
+    # taps held; L 129 at edge 12 is within 1 of 128 (count 1, flag at 13), 130 at 13 is not (restart at 14)
     assert got[(14, ADDR["ADAPT_STATUS"])] & 4 == 4
     assert got[(15, ADDR["ADAPT_STATUS"])] & 4 == 0
     assert got[(16, ADDR["ADAPT_STATUS"])] & 4 == 4
@@ -239,7 +240,7 @@ def test_settle_with_still_coefficients_and_commit_restart():
     writes = {2: (ADDR["SETTLE_CTRL"], 3), 18: (ADDR["LEVEL"], 128), 20: (ADDR["COMMIT"], 1)}
     reads = [(15, ADDR["ADAPT_STATUS"]), (16, ADDR["ADAPT_STATUS"]), (21, ADDR["ADAPT_STATUS"]),
              (22, ADDR["ADAPT_STATUS"]), (24, ADDR["ADAPT_STATUS"]), (25, ADDR["ADAPT_STATUS"])]
-    # MU 15 moves L by 1/32768 LSB and the taps by 20/2^20, so no coefficient moves
+    # MU 15 moves L by 1/32768 LSB and the taps by at most 32/2^17, so no coefficient moves by more than 1
     _, _, got = run(writes=writes, reads=reads, gear=(15, 15, 2048))
     status = {e: d & 4 for (e, _), d in got.items()}
     # counts 1, 2, 3 at edges 13, 14, 15; the commit at 20 restarts at 21; counts 1, 2, 3 at 22, 23, 24
@@ -292,7 +293,8 @@ def test_mlsd_words_of_switches():
 
 
 def test_shared_constants_follow_the_include_files():
-    assert (adapt.MU_FAST_RESET, adapt.MU_SLOW_RESET, adapt.FAST_SETS_RESET) == (4, 8, 2048)
+    assert (adapt.MU_FAST_RESET, adapt.MU_SLOW_RESET, adapt.FAST_SETS_RESET) == (6, 10, 6144)
+    assert adapt.TAP_SHIFT == 2
     assert (adapt.FRAC, adapt.LAT_UPDATE, adapt.LAT_MSE, adapt.LAT_DISAGREE) == (20, 11, 12, 44)
     assert (model.TAP_ONE, model.RESET_LEVEL, model.Y_SHIFT, adapt.ERR_SAT) == (256, 128, 7, 1023)
     assert [adapt.limit_reset(c) for c in (0, LEVEL, H1)] == [0x01FF0200, 0x03FF0000, 0x007F0080]
@@ -345,10 +347,12 @@ def test_regressors_take_the_neighbouring_words(phase):
     flat = adc.reshape(-1)
     k = 5 * LANES + phase
     se = info["counts"][LEVEL] // int(model.AMPLITUDE[info["dec"][0]])
-    assert se in (-1, 1)
+    before = info["counts"][H1] * se
+    assert se in (-1, 1) and before in (-3, -1, 1, 3)
     for j in range(-model.PRE, POST + 1):
         if j != 0:
-            assert info["counts"][j + model.PRE] == -se * flat[k - j], j
+            regressor = 8 * flat[k - 1] - model.RESET_LEVEL * before if j == 1 else flat[k - j]
+            assert info["counts"][j + model.PRE] == -se * regressor, j
 
 
 def limit_run(writes, reads):

@@ -62,8 +62,10 @@ localparam integer BEQ_PHASE_W    = 4;        // phase = valid words since reset
 
 // ADAPTATION
 localparam integer BEQ_ADAPT_FRAC = 20;       // integrator bits below the coefficient LSB
-localparam integer BEQ_TAP_GRAD_SHIFT = 5;    // tap updates scaled down against L and h1
+localparam integer BEQ_TAP_GRAD_SHIFT = 2;    // tap updates scaled down against L and h1
 localparam integer BEQ_GRAD_W     = 10;       // update sum of the sampled lanes, two's complement
+localparam integer BEQ_RESID_W    = 13;       // c(+1) regressor 8x(k-1) - L*a(k-1), quarter y LSBs
+localparam integer BEQ_RESID_GRAD_W = 16;     // c(+1) update sum of the sampled lanes
 localparam integer BEQ_MU_W       = 4;        // gear step shift, 0 to 15
 localparam integer BEQ_U_LOG2_W   = 3;        // a set every 2^U_LOG2 adaptation words
 localparam integer BEQ_FAST_W     = 16;       // fast-gear sets

@@ -49,7 +49,7 @@ localparam integer BEQ_ADAPT_U_LSB    = 4;            // [6:4] U_LOG2
 localparam integer BEQ_GEAR_FAST_LSB  = 0;            // [3:0] MU_FAST
 localparam integer BEQ_GEAR_SLOW_LSB  = 4;            // [7:4] MU_SLOW
 localparam integer BEQ_GEAR_SETS_LSB  = 16;           // [31:16] FAST_SETS
-localparam [31:0] BEQ_GEAR_RESET      = {16'd2048, 8'd0, 4'd8, 4'd4};
+localparam [31:0] BEQ_GEAR_RESET      = {16'd6144, 8'd0, 4'd10, 4'd6};
 
 // ADAPT_STATUS
 localparam integer BEQ_ADAPT_STATUS_ADAPTING = 0;
