@@ -179,7 +179,7 @@ class AdaptCase:
         _, _, _, _, reads = self.expected()
         win, edge = self.target
         value = [d for e, a, d in reads if e == edge and a == ADDR["MSE"]][0]
-        return value / ((1 << win) * self.lanes / adapt.STRIDE)
+        return value / ((1 << win) * self.lanes / adapt.STRIDE * model.LEVEL_ONE ** 2)
 
     def write(self, outdir):
         Path(outdir, f"{self.name}.txt").write_text("\n".join(self.lines()) + "\n")
@@ -493,6 +493,91 @@ def reset_coef_case(channel_words, chan):
     return scenario(channel_words, chan, "adapt_reset_coef", 440, 0, access, notes)
 
 
+def limit_below_case(channel_words, chan):
+    """An upper limit of L written below the adapted L, in force only from the commit 40 words later."""
+    access = Access()
+    setup(access, 112, irq=adapt.IRQ_LIMIT)
+    case = scenario(channel_words, chan, "adapt_limit_below", 360, 1, access, [])
+    engine = case.expected()[0]
+    live = int(engine.used[200][adapt.LEVEL])
+    upper = live - 10
+    written = access.exact_write(200, "LIMIT0", adapt.limit_word(0, upper, adapt.LEVEL), adapt.LEVEL)
+    access.reads_of(202, ("LIMIT0", "LEVEL", "LIMIT_FLAGS", "IRQ_STATUS"))
+    access.read(220, "LIMIT0", adapt.LEVEL)
+    commit = access.exact_write(240, "COMMIT", 1)
+    access.read(242, "LIMIT_FLAGS")
+    access.read(244, "LIMIT0", adapt.LEVEL)
+    access.read(246, "LEVEL")
+    access.read(248, "IRQ_STATUS")
+    status_reads(access, 300, 5)
+    case._expected = None
+    engine = case.expected()[0]
+    assert int(engine.used[commit][adapt.LEVEL]) > upper and int(engine.used[commit + 1][adapt.LEVEL]) == upper
+    case.notes = [f"{chan.name}, adapting from the reset set in MLSD mode, L at {live} when its upper limit is written"
+                  f" as {upper} at edge {written}; the limit and the clamp wait for the commit at edge {commit};"
+                  " LIMIT interrupt enabled"]
+    return case
+
+
+def commit_beyond_case(channel_words, chan):
+    access = Access()
+    setup(access, 112, irq=adapt.IRQ_LIMIT)
+    post = 5
+    access.write(20, "LIMIT0", adapt.limit_word(-40, 40), 3)
+    access.write(22, "COMMIT", 1)
+
+    # c(+1) committed beyond the upper limit in force
+    access.write(100, "TAP0", 100, 3)
+    access.write(102, "COMMIT", 1)
+    access.reads_of(104, ("TAP0", "LIMIT_FLAGS", "IRQ_STATUS"))
+    access.write(120, "LIMIT_FLAGS", 0x1FFF)
+    access.write(122, "IRQ_STATUS", adapt.IRQ_LIMIT)
+
+    # limits and values in one commit: h1 and L beyond the limits written with them, c(-1) on crossed limits
+    access.write(160, "LIMIT0", adapt.limit_word(-10, 10, adapt.H1), adapt.H1)
+    access.write(162, "H1", 50)
+    access.write(164, "LIMIT0", adapt.limit_word(0, 700, adapt.LEVEL), adapt.LEVEL)
+    access.write(166, "LEVEL", 1000)
+    access.write(168, "LIMIT0", adapt.limit_word(20, -20), 1)
+    access.write(170, "TAP0", 0, 1)
+    access.write(172, "COMMIT", 1)
+    access.reads_of(174, ("LIMIT_FLAGS", "H1", "LEVEL"))
+    access.read(180, "LIMIT0", adapt.H1)
+    access.read(182, "LIMIT0", 1)
+    access.coefs(190, post)
+    notes = ["c(+1) limits [-40, 40] committed at edge 22, c(+1) 100 committed at 102; h1 [-10, 10] with h1 50,"
+             " L [0, 700] with L 1000 and c(-1) crossed [20, -20] with c(-1) 0, all committed at 172"]
+    return scenario(channel_words, chan, "adapt_commit_beyond", 260, 1, access, notes)
+
+
+def phase_edge_words(words, lanes=112, seed=7):
+    """PAM4 at 16 ADC codes a level with noise, except lanes 0 and 1, which alternate between -60 and +60 by word,
+    so that the pre-cursor sums of the last two lanes differ in sign between this word's and the next word's
+    lanes 0 and 1."""
+    rng = np.random.default_rng(seed)
+    sent = rng.integers(0, 4, (words, lanes))
+    adc = 16 * (2 * sent - 3) + rng.integers(-3, 4, (words, lanes))
+    sign = np.where(np.arange(words) % 2 == 0, 1, -1)[:, None]
+    adc[:, :2] = 60 * sign
+    return np.clip(adc, model.ADC_MIN, model.ADC_MAX), sent
+
+
+def phase_edge_case():
+    access = Access()
+    edge = access.write(0, "ADAPT_CTRL", adapt.ctrl_word(1, 0)) + APB_SPACING
+    edge = access.write(edge, "ADAPT_GEAR", adapt.gear_word(0, 0, 0)) + APB_SPACING
+    held = ((1 << adapt.COEFS) - 1) & ~((1 << 0) | (1 << 1))
+    access.write(edge, "ADAPT_MASK", held)
+    for at in (150, 300):
+        access.coefs(at, 5)
+    words = 340
+    adc, sent = phase_edge_words(words)
+    notes = ["PAM4 at 16 codes a level, lanes 0 and 1 at +60 in even and -60 in odd words; only c(-2) and c(-1) adapt,"
+             " at MU 0, so the updates at phases 14 and 15 take lanes 0 and 1 of the next word"]
+    return AdaptCase("adapt_phase_edge", 112, 5, 8, reset_set(5), adc, np.ones(words, dtype=bool), sent, 0, access,
+                     notes=notes)
+
+
 # GAIN RECORDS WITH ADAPTATION
 
 def gain_adapt_case(channel_words, chan, name, record, solution, mask, words, post=5):
@@ -554,6 +639,9 @@ def specs(channel_set, channel_words, gain_words):
     out["adapt_monitor"] = lambda: monitor_case(channel_words, noisy(channel_set[COLD_CHANNEL]))
     out["adapt_gear"] = lambda: gear_case(channel_words, chan)
     out["adapt_reset_coef"] = lambda: reset_coef_case(channel_words, chan)
+    out["adapt_limit_below"] = lambda: limit_below_case(channel_words, chan)
+    out["adapt_commit_beyond"] = lambda: commit_beyond_case(channel_words, chan)
+    out["adapt_phase_edge"] = phase_edge_case
     out["adapt_l16"] = lambda: build_adapt_case(channel_words, channel_set[5], "adapt_l16", 16, 5, 2000)
     out["adapt_p2"] = lambda: build_adapt_case(channel_words, channel_set[9], "adapt_p2", 112, 2, 400)
     out["adapt_p8"] = lambda: build_adapt_case(channel_words, channel_set[9], "adapt_p8", 112, 8, 400)

@@ -3,6 +3,7 @@ import os
 import sys
 import zlib
 from functools import lru_cache
+from importlib.util import find_spec
 from multiprocessing import Pool
 from pathlib import Path
 
@@ -308,6 +309,11 @@ def new_specs(gain_words=GAIN_WORDS):
     channel_set = channels.read()
     out = option_specs(channel_set)
     out.update(adapt_cases.specs(channel_set, channel_words, gain_words))
+
+    # slice cases of the receiver-ISI records, where their generator is present
+    if find_spec(f"{__package__}.rx_isi"):
+        from . import rx_isi
+        out.update(rx_isi.slice_specs())
     return out
 
 
