@@ -35,7 +35,6 @@ module beq_ffe #(
   output reg [BEQ_ISI_W-1:0] y_isi;
 
   localparam integer TAPS_W = NTAPS * BEQ_COEF_W;
-  localparam integer WORD_W = LANES * BEQ_ADC_W;
   localparam integer DIGITS = (BEQ_ADC_W + 1) / 2;  // radix-4 digits of a sample
   localparam integer DIGIT_W = 3;  // one, two, negative
   localparam integer CODE_W = DIGITS * DIGIT_W;
@@ -58,10 +57,10 @@ module beq_ffe #(
   localparam signed [SHIFTED_W-1:0] Y_MIN = -(1 << (BEQ_Y_W - 1));
 
   // BOOTH RECODING
-  // Each sample is recoded once into radix-4 digits in -2 to 2, so the digit
-  // decode is off the multiply cycle and every product is a sum of selected
-  // multiples of its tap. A negative digit inverts its multiple, and the
-  // missing ones are added back with the sum.
+  // Each sample is recoded into radix-4 digits in -2 to 2 as it is
+  // registered, so the digit decode is off the multiply cycle and every
+  // product is a sum of selected multiples of its tap. A negative digit
+  // inverts its multiple, and the missing ones are added back with the sum.
   function [CODE_W-1:0] recode;
     input [BEQ_ADC_W-1:0] sample;
     reg [2*DIGITS:0] padded;
@@ -118,21 +117,30 @@ module beq_ffe #(
   endgenerate
 
   // INPUT REGISTER, EDGE N
-  reg [     WORD_W-1:0] sample_q;
-  reg                   valid_s0;
-  reg [     TAPS_W-1:0] taps_s0;
-  reg [BEQ_LEVEL_W-1:0] level_s0;
-  reg [   BEQ_H1_W-1:0] h1_s0;
+  wire [CODED_WORD_W-1:0] coded_word;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_recode
+      assign coded_word[lane*CODE_W+:CODE_W] = recode(adc_data[lane*BEQ_ADC_W+:BEQ_ADC_W]);
+    end
+  endgenerate
+
+  reg [CODED_WORD_W-1:0] sample_q;
+  reg                    valid_s0;
+  reg [      TAPS_W-1:0] taps_s0;
+  reg [ BEQ_LEVEL_W-1:0] level_s0;
+  reg [    BEQ_H1_W-1:0] h1_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sample_q <= {WORD_W{1'b0}};
+      sample_q <= {CODED_WORD_W{1'b0}};
       valid_s0 <= 1'b0;
       taps_s0  <= TAPS_RESET;
       level_s0 <= BEQ_LEVEL_RESET;
       h1_s0    <= BEQ_H1_RESET;
     end else begin
-      sample_q <= adc_valid ? adc_data : {WORD_W{1'b0}};
+      sample_q <= adc_valid ? coded_word : {CODED_WORD_W{1'b0}};
       valid_s0 <= adc_valid;
       taps_s0  <= coef_taps;
       level_s0 <= coef_level;
@@ -140,18 +148,9 @@ module beq_ffe #(
     end
   end
 
-  wire [CODED_WORD_W-1:0] coded_now;
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_recode
-      assign coded_now[lane*CODE_W+:CODE_W] = recode(sample_q[lane*BEQ_ADC_W+:BEQ_ADC_W]);
-    end
-  endgenerate
-
   // HISTORY AND SET, EDGE N+1
-  // The word waits here, recoded, for the first samples of the next word,
-  // which the pre-cursor taps of its last lanes recode from the input register.
+  // The word waits here for the first samples of the next word, which the
+  // pre-cursor taps of its last lanes read straight from the input register.
   reg         [CODED_WORD_W-1:0] current_q;
   reg         [CODED_TAIL_W-1:0] tail_q;
   reg                            valid_s1;
@@ -175,7 +174,7 @@ module beq_ffe #(
       level_s1  <= BEQ_LEVEL_RESET;
       isi_s1    <= {BEQ_ISI_W{1'b0}};
     end else begin
-      current_q <= coded_now;
+      current_q <= sample_q;
       tail_q    <= current_q[CODED_WORD_W-1-:CODED_TAIL_W];
       valid_s1  <= valid_s0;
       taps_s1   <= taps_s0;
@@ -185,7 +184,7 @@ module beq_ffe #(
   end
 
   // Sample i of the window is symbol i - FFE_POST of the word.
-  wire [ CODED_WINDOW_W-1:0] window = {coded_now[CODED_NEXT_W-1:0], current_q, tail_q};
+  wire [ CODED_WINDOW_W-1:0] window = {sample_q[CODED_NEXT_W-1:0], current_q, tail_q};
 
   // PRODUCTS AND TREES
   // Products are registered at edge N+2 because every tap fans out to all
