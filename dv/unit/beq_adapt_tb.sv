@@ -697,7 +697,10 @@ module beq_adapt_tb;
 
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
-    rst_n = 1'b0;
+    // Reset falls once at time 0, so that two-state simulators see an edge
+    // too.
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     test_en = 1'b0;
     adc_data = '0;
     adc_valid = 1'b0;

@@ -601,7 +601,10 @@ module beq_monitor_tb;
 
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
-    rst_n = 1'b0;
+    // Reset falls once at time 0, so that two-state simulators see an edge
+    // too.
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     in_reset = 1'b1;
     test_en = 1'b0;
     mon_enable = 1'b0;
