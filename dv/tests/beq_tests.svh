@@ -62,6 +62,7 @@ endfunction
 
 // Reset coefficient set: main tap 1.0, L 32 y LSBs, h1 0.
 localparam int MAIN_RESET = 256;
+localparam logic [31:0] GEAR_RESET = 32'h1800_00A6;  // MU_FAST 6, MU_SLOW 10, FAST_SETS 6144
 localparam int LEVEL_RESET = 128;
 
 function automatic int tap_reset(int t);
@@ -85,7 +86,7 @@ task automatic expect_reset_registers();
   u_apb.expect_read(BEQ_REG_DROP_COUNT, 32'h0);
   u_apb.expect_read(BEQ_REG_COMMIT, 32'h0);
   u_apb.expect_read(BEQ_REG_ADAPT_CTRL, 32'h0);
-  u_apb.expect_read(BEQ_REG_ADAPT_GEAR, 32'h0800_0084);
+  u_apb.expect_read(BEQ_REG_ADAPT_GEAR, GEAR_RESET);
   u_apb.expect_read(BEQ_REG_ADAPT_MASK, 32'h0);
   u_apb.expect_read(BEQ_REG_ADAPT_STATUS, 32'h0);
   u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);

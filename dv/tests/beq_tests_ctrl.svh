@@ -163,7 +163,7 @@ endfunction
 
 task automatic ctrl_expect_adapt_reset();
   u_apb.expect_read(BEQ_REG_ADAPT_CTRL, 32'h0);
-  u_apb.expect_read(BEQ_REG_ADAPT_GEAR, 32'h0800_0084);
+  u_apb.expect_read(BEQ_REG_ADAPT_GEAR, GEAR_RESET);
   u_apb.expect_read(BEQ_REG_ADAPT_MASK, 32'h0);
   u_apb.expect_read(BEQ_REG_ADAPT_STATUS, 32'h0);
   u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
@@ -247,7 +247,7 @@ task automatic ctrl_test_reg_adapt_reset();
   u_apb.expect_read(BEQ_REG_ADAPT_GEAR, 32'hFFFF_00FF);
   reg_write(BEQ_REG_ADAPT_GEAR, 32'h0123_4567);
   u_apb.expect_read(BEQ_REG_ADAPT_GEAR, 32'h0123_0067);
-  reg_write(BEQ_REG_ADAPT_GEAR, 32'h0800_0084);
+  reg_write(BEQ_REG_ADAPT_GEAR, GEAR_RESET);
   reg_write(BEQ_REG_ADAPT_MASK, 32'hFFFF_FFFF);
   u_apb.expect_read(BEQ_REG_ADAPT_MASK, adapted_bits);
   reg_write(BEQ_REG_ADAPT_MASK, 32'h0);
@@ -355,8 +355,8 @@ endtask
 // INTERRUPTS
 // L pinned at 160 by limits of 160 to 160 and the fast step shift at 0, so
 // that an update of L moves it by a whole LSB or more and clamps, whatever
-// its direction. No other coefficient can reach its reset limits in one
-// update.
+// its direction. Every other coefficient is masked, because at that step
+// shift c(+1) reaches its reset limits in one update.
 
 localparam int CTRL_L_PIN = 160;
 localparam logic [31:0] CTRL_GEAR_STEP0 = 32'h0800_0080;
@@ -374,6 +374,7 @@ task automatic ctrl_test_irq_basic();
 
   ctrl_expect_irq(1'b0, "after reset");
   reg_write(BEQ_REG_ADAPT_GEAR, CTRL_GEAR_STEP0);
+  reg_write(BEQ_REG_ADAPT_MASK, ctrl_adapted_bits() & ~(32'(1) << BEQ_COEF_L));
 
   // a commit that clamps, with the interrupt disabled
   reg_write(ctrl_limit_address(BEQ_COEF_L), ctrl_limits(BEQ_COEF_L, CTRL_L_PIN, CTRL_L_PIN));
