@@ -98,7 +98,7 @@
 #define BEQ_ADAPT_GEAR_MU_SLOW_MASK     0xFu
 #define BEQ_ADAPT_GEAR_FAST_SETS_SHIFT  16
 #define BEQ_ADAPT_GEAR_FAST_SETS_MASK   0xFFFFu
-#define BEQ_ADAPT_GEAR_RESET            0x08000084u
+#define BEQ_ADAPT_GEAR_RESET            0x180000A6u
 
 /* ADAPT_MASK: 1 holds the coefficient's integrator; the main tap's bit reads 0 */
 #define BEQ_ADAPT_MASK_COEFS_SHIFT    0
