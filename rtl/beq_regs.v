@@ -231,6 +231,19 @@ module beq_regs #(
     end
   end
 
+  // COMPLETION AHEAD OF THE ACCESS PHASE
+  // Under APB3 a transfer that is pending at one edge completes at the next
+  // one outside reset, so the strobes that reach the adaptation are taken
+  // from this flop and the setup decode alone. The port's PSEL and PENABLE
+  // then stay out of the update path, which leaves them late in the cycle.
+  reg armed_q;
+
+  always @(posedge clk) begin
+    armed_q <= psel & ~(penable & pready);
+  end
+
+  wire complete = armed_q & pready;
+
   // WRITE STROBES
   wire write_ok;
   wire write_ctrl;
@@ -385,6 +398,7 @@ module beq_regs #(
       .clk        (clk),
       .rst_n      (rst_n),
       .access     (access),
+      .complete   (complete),
       .write      (write_ok),
       .pwdata     (pwdata),
       .tap_hot    (word_hot_q[A_TAP0+:BEQ_MAX_TAPS]),
@@ -443,9 +457,9 @@ module beq_regs #(
   assign mu_fast = mu_fast_q;
   assign mu_slow = mu_slow_q;
   assign fast_sets = fast_sets_q;
-  assign gear_restart = write_gear;
-  assign coef_reset = access & coef_reset_q;
-  assign commit = access & (commit_q | coef_reset_q);
+  assign gear_restart = complete & write_q & word_hot_q[A_ADAPT_GEAR];
+  assign coef_reset = complete & coef_reset_q;
+  assign commit = complete & (commit_q | coef_reset_q);
   assign mon_enable = mon_enable_q;
   assign win_log2 = win_log2_q;
   assign period_log2 = period_log2_q;

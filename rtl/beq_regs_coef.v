@@ -6,6 +6,7 @@ module beq_regs_coef #(
     clk,
     rst_n,
     access,
+    complete,
     write,
     pwdata,
     tap_hot,
@@ -43,6 +44,7 @@ module beq_regs_coef #(
 
   // APB access, decoded in beq_regs
   input wire access;
+  input wire complete;  // the access phase of a pending transfer, from flops
   input wire write;
   input wire [DATA_W-1:0] pwdata;
   input wire [BEQ_MAX_TAPS-1:0] tap_hot;  // TAP0 to TAP10 words
@@ -132,7 +134,7 @@ module beq_regs_coef #(
 
       wire [WIDTH-1:0] load_field = coef_reset ? RESET_VALUE : shadow_q;
 
-      assign load[c] = access & (coef_reset | (commit & written_q));
+      assign load[c] = complete & (coef_reset | (commit & written_q));
       assign load_value[c*BEQ_COEF_W+:BEQ_COEF_W] = {
         {(BEQ_COEF_W - WIDTH) {SIGNED && load_field[WIDTH-1]}}, load_field
       };
@@ -198,8 +200,10 @@ module beq_regs_coef #(
           end
         end
 
-        wire [WIDTH-1:0] lower_next = limit_written_q ? lower_shadow_q : lower_q;
-        wire [WIDTH-1:0] upper_next = limit_written_q ? upper_shadow_q : upper_q;
+        // A shadow that is not written equals the limit in force, so the
+        // shadow is the limit after a commit.
+        wire [WIDTH-1:0] lower_next = lower_shadow_q;
+        wire [WIDTH-1:0] upper_next = upper_shadow_q;
 
         assign written_each[c] = written_q | limit_written_q;
         assign mask[c] = mask_q;
