@@ -15,7 +15,6 @@ module beq_monitor #(
     settle_sets,
     dfe_dec,
     dfe_valid,
-    dfe_phase,
     dfe_prior,
     dfe_sample_y,
     dfe_level,
@@ -56,7 +55,6 @@ module beq_monitor #(
   // DFE port and samples, edge n+9
   input wire [BEQ_DEC_W*LANES-1:0] dfe_dec;
   input wire dfe_valid;
-  input wire [BEQ_PHASE_W-1:0] dfe_phase;
   input wire [BEQ_DEC_W-1:0] dfe_prior;
   input wire [BEQ_Y_W*SAMPLED-1:0] dfe_sample_y;
   input wire [BEQ_LEVEL_W-1:0] dfe_level;
@@ -156,6 +154,33 @@ module beq_monitor #(
     end
   end
 
+  // VALID-WORD PHASE
+  // The phase of the word on the DFE port is counted here from the port's
+  // valid, as the DFE counts it, and kept one-hot as well, so that the lane
+  // selects come from flops.
+  reg [BEQ_PHASE_W-1:0] phase_q;
+  reg [BEQ_SAMPLE_STRIDE-1:0] phase_hot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q     <= {BEQ_PHASE_W{1'b0}};
+      phase_hot_q <= {{(BEQ_SAMPLE_STRIDE - 1) {1'b0}}, 1'b1};
+    end else if (dfe_valid) begin
+      phase_q     <= phase_q + 1'b1;
+      phase_hot_q <= {phase_hot_q[BEQ_SAMPLE_STRIDE-2:0], phase_hot_q[BEQ_SAMPLE_STRIDE-1]};
+    end
+  end
+
+  function [BEQ_DEC_W-1:0] select_dec(input [GROUP_W-1:0] lanes, input [BEQ_SAMPLE_STRIDE-1:0] hot);
+    integer lane;
+    begin
+      select_dec = {BEQ_DEC_W{1'b0}};
+      for (lane = 0; lane < BEQ_SAMPLE_STRIDE; lane = lane + 1) begin
+        select_dec = select_dec | (lanes[lane*BEQ_DEC_W+:BEQ_DEC_W] & {BEQ_DEC_W{hot[lane]}});
+      end
+    end
+  endfunction
+
   // ERRORS OF THE SAMPLED LANES
   // L and P times each amplitude, indexed by the level index.
   wire signed [BEQ_Z_W-1:0] level_one = {{(BEQ_Z_W - BEQ_LEVEL_W) {1'b0}}, dfe_level};
@@ -176,8 +201,8 @@ module beq_monitor #(
     for (group = 0; group < SAMPLED; group = group + 1) begin : g_error
       // The group's 16 decisions with the one before its lane 0 below them.
       wire [GROUP_W+BEQ_DEC_W-1:0] extended;
-      wire [BEQ_DEC_W-1:0] decision = extended[dfe_phase*BEQ_DEC_W+BEQ_DEC_W+:BEQ_DEC_W];
-      wire [BEQ_DEC_W-1:0] prior = extended[dfe_phase*BEQ_DEC_W+:BEQ_DEC_W];
+      wire [BEQ_DEC_W-1:0] decision = select_dec(extended[BEQ_DEC_W+:GROUP_W], phase_hot_q);
+      wire [BEQ_DEC_W-1:0] prior = select_dec(extended[0+:GROUP_W], phase_hot_q);
       wire [BEQ_Y_W-1:0] y_lane = dfe_sample_y[group*BEQ_Y_W+:BEQ_Y_W];
       wire signed [BEQ_Z_W-1:0] sample = {
         {(BEQ_Z_W - BEQ_Y_W - BEQ_LEVEL_FRAC) {y_lane[BEQ_Y_W-1]}}, y_lane, {BEQ_LEVEL_FRAC{1'b0}}
@@ -215,7 +240,7 @@ module beq_monitor #(
   reg [  (LINE_DEPTH+1)*TAG_W-1:0] line_tags_q;
 
   always @(posedge gclk) begin
-    line_q <= {line_q[LINE_DEPTH*ENTRY_W-1:0], dfe_phase, sample_dec};
+    line_q <= {line_q[LINE_DEPTH*ENTRY_W-1:0], phase_q, sample_dec};
   end
 
   always @(posedge gclk or negedge rst_n) begin

@@ -281,7 +281,6 @@ module beq_top #(
       .settle_sets  (beq_reg_settle_sets),
       .dfe_dec      (dfe_dec),
       .dfe_valid    (dfe_valid),
-      .dfe_phase    (beq_dfe_phase),
       .dfe_prior    (beq_dfe_prior),
       .dfe_sample_y (beq_dfe_sample_y),
       .dfe_level    (beq_dfe_level),

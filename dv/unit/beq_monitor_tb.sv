@@ -67,7 +67,6 @@ module beq_monitor_tb;
       .settle_sets  (settle_sets),
       .dfe_dec      (dfe_dec),
       .dfe_valid    (dfe_valid),
-      .dfe_phase    (dfe_phase),
       .dfe_prior    (dfe_prior),
       .dfe_sample_y (dfe_sample_y),
       .dfe_level    (dfe_level),
@@ -187,6 +186,8 @@ module beq_monitor_tb;
     end else begin
       valid = 1'b1;
     end
+    // The DFE port carries no valid word while the block is in reset.
+    if (!rst_n) valid = 1'b0;
     word.valid = valid;
     word.phase = valid_words % 16;
     word.prior = last_decision;
