@@ -104,21 +104,20 @@ module beq_adapt #(
   localparam integer COEF_L = NTAPS;
   localparam integer COEF_H1 = NTAPS + 1;
   localparam integer X_W = BEQ_ADC_W;
-  localparam integer INTEG_W = BEQ_COEF_W + BEQ_ADAPT_FRAC;
-  localparam integer SUM_W = INTEG_W + 2;  // integrator plus step, before the clamp
-  localparam integer WHOLE_W = SUM_W - BEQ_ADAPT_FRAC;
+  localparam integer COEF_C1 = BEQ_FFE_PRE + 1;  // tap c(+1)
+  localparam integer WHOLE_W = BEQ_RESID_GRAD_W;  // whole part of integrator plus step, before the clamp
   localparam integer DIFF_W = WHOLE_W + 1;  // limit less the whole part's sum
   localparam integer UPPER_FLAGS = 2;  // room negative, zero
   localparam integer LOWER_FLAGS = 3;  // room negative, zero, one
   localparam integer SEGMENTS = 4;  // fraction segments with carries pending between them
   localparam integer SEGMENT_W = BEQ_ADAPT_FRAC / SEGMENTS;  // the top one takes the rest
-  localparam integer STEP_W = BEQ_GRAD_W + BEQ_ADAPT_FRAC;
   localparam integer DEC_SUM_W = BEQ_DEC_W + $clog2(GROUPS + 1);
+  localparam integer STEP_FULL_W = BEQ_RESID_GRAD_W + BEQ_ADAPT_FRAC;  // the widest step, that of c(+1)
   localparam integer SET_W = (1 << BEQ_U_LOG2_W) - 1;  // set counter, below the largest U
   localparam integer WINDOW_LANES = FFE_POST + LANES + BEQ_FFE_PRE;
   localparam integer ENTRIES = NTAPS - 1;  // adapted taps, the main tap left out
   localparam integer ROW_W = GROUPS * ENTRIES * X_W;  // samples of the sampled lanes
-  localparam integer STAGE_W = ROW_W + BEQ_PHASE_W;
+  localparam integer STAGE_W = ROW_W + BEQ_PHASE_W + BEQ_LEVEL_W;  // samples, phase and L of the word
   localparam integer LINE_STAGES = BEQ_LAT_DFE;  // samples registered at edges n to n+8
   localparam integer FLAGS = BEQ_LAT_UPDATE;  // adaptation flags at edges n to n+10
   localparam integer LAST_GROUP = GROUPS - 1;
@@ -247,11 +246,12 @@ module beq_adapt #(
   endgenerate
 
   // SAMPLE DELAY, EDGES N TO N+8
-  // Stage s holds word n after edge n+s with its phase. At edge n+1 the
+  // Stage s holds word n after edge n+s with its phase and L. At edge n+1 the
   // last group takes lanes 0 and 1 of the next word for x(k+1) and x(k+2)
   // at phases 14 and 15, zero where the next word is invalid.
   localparam integer PATCH_BASE = LAST_GROUP * ENTRIES * X_W;
 
+  wire [        BEQ_LEVEL_W-1:0] word_level = coef[BEQ_COEF_W*COEF_L+:BEQ_LEVEL_W];  // L of word n
   reg  [LINE_STAGES*STAGE_W-1:0] stage_q;
   wire [            STAGE_W-1:0] first_stage = stage_q[STAGE_W-1:0];
   wire [            STAGE_W-1:0] patched;
@@ -272,7 +272,7 @@ module beq_adapt #(
   assign patched[STAGE_W-1:PATCH_BASE+2*X_W] = first_stage[STAGE_W-1:PATCH_BASE+2*X_W];
 
   always @(posedge gclk) begin
-    stage_q <= {stage_q[(LINE_STAGES-1)*STAGE_W-1:STAGE_W], patched, phase_q, row_select};
+    stage_q <= {stage_q[(LINE_STAGES-1)*STAGE_W-1:STAGE_W], patched, word_level, phase_q, row_select};
   end
 
   // LAST STAGE, EDGE N+9
@@ -309,11 +309,17 @@ module beq_adapt #(
   reg [ROW_W-1:0] row_q;
   reg [BEQ_SAMPLE_STRIDE-1:0] phase_hot_q;
   reg [BEQ_GRAD_W*ENTRIES-1:0] sums_q;
+  reg [4*BEQ_RESID_W-1:0] level_terms_q;
+  wire [BEQ_RESID_W-1:0] level_one = {{(BEQ_RESID_W - BEQ_LEVEL_W) {1'b0}}, line_end[ROW_W+BEQ_PHASE_W+:BEQ_LEVEL_W]};
+  wire [BEQ_RESID_W-1:0] level_three = level_one + (level_one << 1);
 
+  // L times each amplitude, indexed by the level index, for the residual of
+  // c(+1).
   always @(posedge gclk) begin
-    row_q       <= line_row;
-    phase_hot_q <= {{(BEQ_SAMPLE_STRIDE - 1) {1'b0}}, 1'b1} << line_phase;
-    sums_q      <= line_sums;
+    row_q         <= line_row;
+    level_terms_q <= {level_three, level_one, -level_one, -level_three};
+    phase_hot_q   <= {{(BEQ_SAMPLE_STRIDE - 1) {1'b0}}, 1'b1} << line_phase;
+    sums_q        <= line_sums;
   end
 
   // DFE PORT SELECT, EDGE N+10
@@ -379,6 +385,33 @@ module beq_adapt #(
                          levels[index*BEQ_DEC_W+:BEQ_DEC_W] ^ {BEQ_DEC_W{negative[index]}}};
       end
       level_sum = {{(BEQ_GRAD_W - DEC_SUM_W - 1) {1'b0}}, total, 1'b0} - LEVEL_OFFSET;
+    end
+  endfunction
+
+  // STEP
+  // (u * 2^F) >>> (mu + G), the constant part of the shift first.
+  function [STEP_FULL_W-1:0] step_of(input [BEQ_RESID_GRAD_W-1:0] sum, input integer shift, input [BEQ_MU_W-1:0] mu);
+    reg signed [STEP_FULL_W-1:0] scaled;
+    begin
+      scaled  = $signed({sum, FRAC_ZERO}) >>> shift;
+      step_of = scaled >>> mu;
+    end
+  endfunction
+
+  // L*se*a1 is L*(2d'-3), with d' the previous level index complemented
+  // where the error is negative, so each lane picks one of four terms.
+  function [BEQ_RESID_GRAD_W-1:0] level_terms_sum(input [4*BEQ_RESID_W-1:0] terms, input [BEQ_DEC_W*GROUPS-1:0] levels,
+                                                  input [GROUPS-1:0] negative);
+    integer index;
+    reg [BEQ_DEC_W-1:0] level;
+    reg [BEQ_RESID_W-1:0] term;
+    begin
+      level_terms_sum = {BEQ_RESID_GRAD_W{1'b0}};
+      for (index = 0; index < GROUPS; index = index + 1) begin
+        level = levels[index*BEQ_DEC_W+:BEQ_DEC_W] ^ {BEQ_DEC_W{negative[index]}};
+        term = terms[BEQ_RESID_W*level+:BEQ_RESID_W];
+        level_terms_sum = level_terms_sum + {{(BEQ_RESID_GRAD_W - BEQ_RESID_W) {term[BEQ_RESID_W-1]}}, term};
+      end
     end
   endfunction
 
@@ -544,10 +577,16 @@ module beq_adapt #(
         localparam integer SHIFT = (index == COEF_L || index == COEF_H1) ? 0 : BEQ_TAP_GRAD_SHIFT;
 
         // step, edge n+10
+        // c(+1) forms its step on the residual and on x(k-1) both, and the
+        // update takes one by h1's mask bit at its own edge. With
+        // r = 8x(k-1) - L*a1, the residual sum is 8 times the sum on x(k-1)
+        // plus L times h1's sum.
+        localparam integer GRAD_BITS = (index == COEF_C1) ? BEQ_RESID_GRAD_W : BEQ_GRAD_W;
+        localparam integer STEP_BITS = GRAD_BITS + BEQ_ADAPT_FRAC;
+
         wire [BEQ_GRAD_W-1:0] gradient;
-        wire signed [BEQ_GRAD_W+BEQ_ADAPT_FRAC-1:0] scaled;
-        wire signed [STEP_W-1:0] step_now;
-        reg [STEP_W-1:0] step_q;
+        reg  [ STEP_BITS-1:0] step_q;
+        wire [ STEP_BITS-1:0] step;
 
         if (index == COEF_L) begin : g_level
           assign gradient = level_sum(current_dec, error_sign);
@@ -562,12 +601,36 @@ module beq_adapt #(
           assign gradient = tap_sum(samples, error_sign, sums_q[ENTRY*BEQ_GRAD_W+:BEQ_GRAD_W]);
         end
 
-        // (u * 2^F) >>> (mu + G), the constant part of the shift first
-        assign scaled   = $signed({gradient, FRAC_ZERO}) >>> SHIFT;
-        assign step_now = scaled >>> mu_next;
+        if (index == COEF_C1) begin : g_residual
+          wire signed [BEQ_RESID_GRAD_W-1:0] plain_wide = {
+            {(BEQ_RESID_GRAD_W - BEQ_GRAD_W) {gradient[BEQ_GRAD_W-1]}}, gradient
+          };
+          wire signed [BEQ_RESID_GRAD_W-1:0] level_sum_wide = level_terms_sum(level_terms_q, previous_dec, error_sign);
+          wire signed [BEQ_RESID_GRAD_W-1:0] residual = (plain_wide <<< 3) + level_sum_wide;
+          wire signed [STEP_BITS-1:0] plain_now = step_of(plain_wide, BEQ_TAP_GRAD_SHIFT, mu_next);
+          wire signed [STEP_BITS-1:0] residual_now = step_of(residual, BEQ_TAP_GRAD_SHIFT, mu_next);
+          reg [STEP_BITS-1:0] plain_q;
 
-        always @(posedge gclk) begin
-          step_q <= step_now;
+          always @(posedge gclk) begin
+            step_q  <= residual_now;
+            plain_q <= plain_now;
+          end
+
+          assign step = mask[COEF_H1] ? plain_q : step_q;
+        end else begin : g_single
+          // The bits above the step's own width repeat its sign.
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire [STEP_FULL_W-1:0] step_full = step_of(
+              {{(BEQ_RESID_GRAD_W - BEQ_GRAD_W) {gradient[BEQ_GRAD_W-1]}}, gradient}, SHIFT, mu_next
+          );
+          /* verilator lint_on UNUSEDSIGNAL */
+          wire [STEP_BITS-1:0] step_now = step_full[STEP_BITS-1:0];
+
+          always @(posedge gclk) begin
+            step_q <= step_now;
+          end
+
+          assign step = step_q;
         end
 
         // update, edge n+11
@@ -598,7 +661,7 @@ module beq_adapt #(
         wire [BEQ_ADAPT_FRAC-1:0] integ_fraction = override_fraction_q ? {BEQ_ADAPT_FRAC{override_ones_q}} : fraction_q;
         wire [SEGMENTS-1:0] integ_segment_carry = segment_carry_q & {SEGMENTS{~override_fraction_q}};
 
-        wire [WHOLE_W-1:0] step_whole = {{(SUM_W - STEP_W) {step_q[STEP_W-1]}}, step_q[STEP_W-1:BEQ_ADAPT_FRAC]};
+        wire [WHOLE_W-1:0] step_whole = {{(WHOLE_W - GRAD_BITS) {step[STEP_BITS-1]}}, step[STEP_BITS-1:BEQ_ADAPT_FRAC]};
 
         wire [WHOLE_W-1:0] lower = widen(limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
         wire [WHOLE_W-1:0] upper = widen(limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
@@ -617,7 +680,7 @@ module beq_adapt #(
         for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin : g_segment
           localparam integer LOW = segment * SEGMENT_W;
           localparam integer WIDTH = (segment == SEGMENTS - 1) ? BEQ_ADAPT_FRAC - LOW : SEGMENT_W;
-          wire [WIDTH:0] part = {1'b0, integ_fraction[LOW+:WIDTH]} + {1'b0, step_q[LOW+:WIDTH]} +
+          wire [WIDTH:0] part = {1'b0, integ_fraction[LOW+:WIDTH]} + {1'b0, step[LOW+:WIDTH]} +
               {{WIDTH{1'b0}}, integ_segment_carry[segment] & (segment != 0)};
           wire ones = &part[WIDTH-1:0];
           wire pass = ones & chain[segment];

@@ -11,7 +11,8 @@ module beq_adapt_tb;
   localparam int COEF_L = NTAPS;
   localparam int COEF_H1 = NTAPS + 1;
   localparam int FRAC = 20;  // integrator bits below the coefficient
-  localparam int TAP_SHIFT = 5;  // tap updates scaled down against L and h1
+  localparam int TAP_SHIFT = 2;  // tap updates scaled down against L and h1
+  localparam int COEF_C1 = 3;  // tap c(+1), which regresses on the residual while h1 adapts
   localparam int W = 10;  // coefficient slot
   localparam int DFE_LATENCY = 9;
   localparam int UPDATE_LATENCY = 11;
@@ -127,6 +128,8 @@ module beq_adapt_tb;
   int commit_clamps_after_update = 0;  // the update clamped the value that the commit clamps again
   int commit_clamps_after_upper = 0;  // the same with the update at its upper limit
   int phase14_next = 0;
+  int c1_residual_updates = 0;
+  int c1_plain_updates = 0;
   int phase15_next = 0;
   int phase15_next_invalid = 0;
   int freeze_rises_mid_set = 0;
@@ -147,6 +150,7 @@ module beq_adapt_tb;
     bit valid;
     bit adapt;
     int phase;
+    int level;  // L of the word
     int x[LANES];
     bit [1:0] dec[LANES];
     bit esign[LANES];
@@ -268,6 +272,7 @@ module beq_adapt_tb;
     word.valid = adc_valid;
     word.adapt = adc_valid && adapt_enable && !adapt_freeze;
     word.phase = valid_count % 16;
+    word.level = active[COEF_L];
     word.prior = last_dec;
     for (int lane = 0; lane < LANES; lane++) begin
       word.x[lane] = int'($signed(adc_data[7*lane+:7]));
@@ -328,6 +333,10 @@ module beq_adapt_tb;
             bit [1:0] previous;
             previous = (lane == 0) ? old.prior : old.dec[lane-1];
             sum += se * amplitude(previous);
+          end else if (index == COEF_C1 && !mask[COEF_H1]) begin
+            bit [1:0] previous;
+            previous = (lane == 0) ? old.prior : old.dec[lane-1];
+            sum += -se * (8 * x_value(update_word, lane - 1) - old.level * amplitude(previous));
           end else begin
             sum += -se * x_value(update_word, lane - (index - 2));
           end
@@ -353,6 +362,10 @@ module beq_adapt_tb;
     end
 
     // coverage of the update
+    if (update && !mask[COEF_C1]) begin
+      if (mask[COEF_H1]) c1_plain_updates++;
+      else c1_residual_updates++;
+    end
     if (update) begin
       if (step_slow) slow_updates++;
       else fast_updates++;
@@ -797,6 +810,8 @@ module beq_adapt_tb;
              commit_clamps_after_update, commit_clamps_after_upper, commit_clamps_reset);
     $display("updates at phase 14 %0d, at phase 15 with the next word's lanes %0d and with zeros %0d",
              phase14_next, phase15_next, phase15_next_invalid);
+    $display("c(+1) updates on the residual %0d, on x(k-1) with h1 held %0d", c1_residual_updates,
+             c1_plain_updates);
     if (hits_u[0] == 0 || hits_u[3] == 0 || hits_u[7] == 0) fail("a set size was not covered");
     if (fast_updates == 0 || slow_updates == 0 || gear_switches == 0) fail("gears not covered");
     if (gear_writes_ahead_flip == 0 || gear_writes_at_update == 0) fail("gear write next to an update not covered");
@@ -813,6 +828,7 @@ module beq_adapt_tb;
       fail("commit clamps not covered");
     if (phase14_next == 0 || phase15_next == 0 || phase15_next_invalid == 0)
       fail("updates at phases 14 and 15 not covered");
+    if (c1_residual_updates == 0 || c1_plain_updates == 0) fail("c(+1) rules not covered");
     errors += dut.u_checker.errors;
     if (errors == 0) $display("TEST %s PASSED", test_name);
     else $display("TEST %s FAILED (%0d errors)", test_name, errors);
