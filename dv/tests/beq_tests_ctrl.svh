@@ -75,6 +75,20 @@ task automatic ctrl_single_word(output longint n);
   adc_valid = 1'b0;
 endtask
 
+// One valid word of equal samples alone, sampled at edge n.
+task automatic ctrl_flat_word(input int sample, output longint n);
+  if (rx_clk !== 1'b0) @(negedge rx_clk);
+  n = edge_count + 1;
+  for (int l = 0; l < LANES; l++) adc_data[7*l+:7] = 7'(sample);
+  adc_valid = 1'b1;
+  ctrl_words[n] = adc_data;
+  stream_word[n] = -1;
+  stream_valid[n] = 1'b1;
+  @(negedge rx_clk);
+  adc_data = '0;
+  adc_valid = 1'b0;
+endtask
+
 // ENABLE RECORD
 // The value of each gate enable before edge m, which decides the loads at m.
 
@@ -354,9 +368,13 @@ endtask
 
 // INTERRUPTS
 // L pinned at 160 by limits of 160 to 160 and the fast step shift at 0, so
-// that an update of L moves it by a whole LSB or more and clamps, whatever
-// its direction. Every other coefficient is masked, because at that step
-// shift c(+1) reaches its reset limits in one update.
+// that an update of L that moves it at all clamps. The words have every
+// sample at 60, so every sampled symbol decides +3 with an error of 0 and
+// the update sum of L is never 0, whatever the number of sampled lanes.
+// Every other coefficient is masked, because at that step shift c(+1)
+// reaches its reset limits in one update.
+
+localparam int CTRL_FLAT_SAMPLE = 60;
 
 localparam int CTRL_L_PIN = 160;
 localparam logic [31:0] CTRL_GEAR_STEP0 = 32'h0800_0080;
@@ -404,7 +422,7 @@ task automatic ctrl_test_irq_basic();
 
   // an update that clamps, with the interrupt disabled
   reg_write(BEQ_REG_ADAPT_CTRL, 32'h1);
-  ctrl_single_word(n);
+  ctrl_flat_word(CTRL_FLAT_SAMPLE, n);
   for (longint m = n; m <= n + 14; m++) begin
     wait_edge(m);
     ctrl_expect_irq(1'b0, "IRQ_ENABLE 0");
@@ -436,7 +454,7 @@ task automatic ctrl_test_irq_basic();
   u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
 
   // the LIMIT event of an update at n + 12 and irq at n + 13
-  ctrl_single_word(n);
+  ctrl_flat_word(CTRL_FLAT_SAMPLE, n);
   for (longint m = n; m <= n + 12; m++) begin
     wait_edge(m);
     ctrl_expect_irq(1'b0, $sformatf("word at edge %0d", n));
@@ -466,7 +484,7 @@ task automatic ctrl_test_irq_basic();
   ctrl_expect_irq(1'b0, "after clearing");
 
   // a clearing write at the edge of the event loses
-  ctrl_single_word(n);
+  ctrl_flat_word(CTRL_FLAT_SAMPLE, n);
   reg_write_at(n + 12, BEQ_REG_IRQ_STATUS, 32'h2);
   cycles(1);
   ctrl_expect_irq(1'b1, "event at the edge of the clearing write");
