@@ -291,7 +291,7 @@ check-beq-options:
 
 .PHONY: adapt-target adapt-sweep adapt-study
 adapt-target:
-	$(PYTHON) dv/eqmodel/adapt_target.py --write
+	$(PYTHON) dv/eqmodel/adapt_target.py --write --jobs $(JOBS)
 
 adapt-sweep:
 	$(PYTHON) dv/eqmodel/adapt_target.py --sweep --jobs $(JOBS)

@@ -303,7 +303,8 @@ The update sum of each adapted coefficient over the sampled lanes of the
 word is
 
 - tap ``c(j)``, ``j ≠ 0`` and ``j ≠ 1``: ``u = sum of -se·x(k - j)``
-- tap ``c(+1)``: ``u = sum of -se·r``
+- tap ``c(+1)``: ``u = sum of -se·r`` while the ADAPT_MASK bit of ``h1``
+  (bit 12) is 0, and ``u = sum of -se·x(k - 1)`` while it is 1
 - ``L``: ``u = sum of se·a0``
 - ``h1``: ``u = sum of se·a1``
 
@@ -316,7 +317,9 @@ only move together along one direction whose gradient is the small noise
 correlation of neighbouring samples, and on the 12 channels that direction
 did not converge within 2^20 symbols. The residual leaves the fixed point
 unchanged, because ``h1`` already drives the correlation of ``se`` with
-``a1`` to zero.
+``a1`` to zero. While ``h1`` is held that no longer holds, and ``c(+1)`` on
+the residual would not take the post-cursor that the held ``h1`` leaves, so
+it falls back to ``x(k - 1)``.
 
 *Integrators.* Every adapted coefficient has an integrator ``I`` with
 ``F = 20`` fraction bits below the coefficient's LSB; the coefficient it
@@ -334,7 +337,8 @@ the coefficient's limits ``lo`` and ``hi`` (its LIMIT register): above
 ``lo·2^F``, so the lower limit wins where the two cross. A clamp sets the
 coefficient's bit of LIMIT_FLAGS, except where a commit or coefficient
 reset at that edge discards the update. Masked coefficients keep ``I``. The
-mask, the limits in force and U are those seen by logic at the update edge.
+mask (also where it selects the sum of ``c(+1)``), the limits in force and U
+are those seen by logic at the update edge.
 A commit or coefficient reset at the same edge clamps the new set to the
 limits it loads (see Coefficient set).
 
@@ -358,6 +362,16 @@ or an ADAPT_GEAR write at edge ``u - 1`` thus acts from the update at
 counter to 0 at their edge, over a boundary at the same edge. The gear is
 taken one edge early because the shift, the add and the clamp fill the
 update cycle.
+
+*Starting L.* Software may commit a starting ``L`` before it enables the
+adaptation, for example from its own gain control. The adaptation converges
+from any starting ``L`` from 0 to 1.5 times the level of the channel (the
+``L`` of its MMSE set). Above that range the thresholds ``2L`` lie beyond the
+outer level, every symbol is decided as ±1, and sign-error LMS has no drift
+in ``L``. On the 12 channels, whose MMSE levels are 127 to 129, the
+adaptation from a starting ``L`` of 0 and of 192 ends 0.05 to 0.81 dB above
+the MMSE after 2^20 symbols, and from 224 two channels stay more than 18 dB
+above it (``make adapt-study``).
 
 Adaptation results are not exact copies of an ideal LMS: the model of the
 block replays these rules, and a change of any of them is a change of this

@@ -29,6 +29,7 @@ COEFS = DEFS["BEQ_COEFS"]
 MAIN = model.PRE
 LEVEL = DEFS["BEQ_COEF_L"]
 H1 = DEFS["BEQ_COEF_H1"]
+PLUS1 = MAIN + 1
 
 UPPER_LSB = REGS["BEQ_LIMIT_UPPER_LSB"]
 
@@ -234,18 +235,19 @@ class Engine:
         dec = out["dec"][0]
         chain = np.concatenate([[previous], dec[:-1]])
         error = out["e"][0][lane]
-        counts = self.update_sums(error, model.AMPLITUDE[dec[lane]], model.AMPLITUDE[chain[lane]],
-                                  x, lanes + lane, coefs[LEVEL])
+        counts, held = self.update_sums(error, model.AMPLITUDE[dec[lane]], model.AMPLITUDE[chain[lane]],
+                                        x, lanes + lane, coefs[LEVEL])
         square = int(np.sum(np.minimum(np.abs(error), ERR_SAT) ** 2))
         last = out["last"] if self.valid[n] else previous
-        return {"counts": counts, "square": square, "lane": lane, "dec": dec[lane], "y": y}, last
+        return {"counts": counts, "held": held, "square": square, "lane": lane, "dec": dec[lane], "y": y}, last
 
     def regressors(self, x, position, a1, level):
         """Regressor of every tap index (j + PRE) at the sampled symbols.
 
         x is the flat record of the previous, the current and the next word, and position the sampled
         symbols' places in it. c(+1) takes the residual 8x(k-1) - L a(k-1) in quarter LSBs, because x(k-1)
-        itself is nearly a multiple of a(k-1): c(+1) and h1 would then move along one slow direction only."""
+        itself is nearly a multiple of a(k-1): c(+1) and h1 would then move along one slow direction only.
+        While h1 is masked the run uses the sum on x(k-1) instead."""
         out = {}
         for j in range(-model.PRE, self.stim.post + 1):
             if j == 0:
@@ -257,14 +259,15 @@ class Engine:
         return out
 
     def update_sums(self, error, a0, a1, x, position, level):
-        """Update sums u of every coefficient index from the sampled lanes' errors, decisions and samples."""
+        """Update sums u of every coefficient index from the sampled lanes' errors, decisions and samples, and
+        the sum of c(+1) on x(k-1) that replaces its own while h1 is masked."""
         se = np.where(error < 0, -1, 1)
         counts = [0] * COEFS
         for index, regressor in self.regressors(x, position, a1, level).items():
             counts[index] = int(np.sum(-se * regressor))
         counts[LEVEL] = int(np.sum(se * a0))
         counts[H1] = int(np.sum(se * a1))
-        return counts
+        return counts, int(np.sum(-se * x[position - 1]))
 
     # REGISTER READ, VALUE AFTER THE PREVIOUS EDGE
 
@@ -450,7 +453,10 @@ class Engine:
                         continue
                     lo, hi = limit_pair(c, seen_limits[c])
                     shift = mu + (self.tap_shift if c < self.ntaps else 0)
-                    value = self.integ[c] + ((info[n]["counts"][c] << FRAC) >> shift)
+                    count = info[n]["counts"][c]
+                    if c == PLUS1 and seen_mask >> H1 & 1:
+                        count = info[n]["held"]
+                    value = self.integ[c] + ((count << FRAC) >> shift)
                     if value > (hi << FRAC) + (1 << FRAC) - 1:
                         value = (hi << FRAC) + (1 << FRAC) - 1
                         clamped |= 1 << c

@@ -281,6 +281,33 @@ def conv_case(channel_words, chan, name, lanes=112, post=5):
                      sent, 0, access, notes=notes, check_mlsd=False, target=(CONV_WIN, edge), mmse=mmse)
 
 
+# STARTING L AT THE ENDS OF ITS RANGE
+
+START_LEVEL_LOW = 0
+START_LEVEL_HIGH = 192          # 1.5 times the level of every channel's MMSE set
+
+
+def start_level_case(channel_words, chan, name, level, lanes=112, post=5):
+    """The adaptation target from a starting L committed before the enable, on a record of 2^20 symbols."""
+    words = conv_words(lanes)
+    adc, sent = channel_words(chan, name, words, lanes)
+    access = Access()
+    edge = access.write(0, "LEVEL", level) + APB_SPACING
+    edge = access.write(edge, "COMMIT", 1) + APB_SPACING
+    edge = access.write(edge, "ADAPT_CTRL", adapt.ctrl_word(1, 0)) + APB_SPACING
+    access.write(edge, "MON_CTRL", adapt.mon_word(1, CONV_WIN, CONV_WIN))
+    last = ((words >> CONV_WIN) << CONV_WIN) - 1
+    edge = access.read(last + adapt.LAT_MSE + 1, "MSE")
+    access.read(edge + APB_SPACING, "MON_STATUS")
+    access.coefs(edge + 2 * APB_SPACING, post)
+    mmse = solution(chan, post, "mmse")
+    notes = [f"channel {chan.name}, {chan.loss_db:.2f} dB at Nyquist, L {level} ({level / mmse.level:.2f} times the MMSE"
+             f" level {mmse.level}) committed at edge 2, then the adaptation with the reset gears and U from word 5,"
+             f" windows of {1 << CONV_WIN} words from word 0"]
+    return AdaptCase(name, lanes, post, code_for(chan, post), reset_set(post), adc, np.ones(words, dtype=bool),
+                     sent, 0, access, notes=notes, check_mlsd=False, target=(CONV_WIN, edge), mmse=mmse.mse)
+
+
 # SCENARIOS
 
 def scenario(channel_words, chan, name, words, mode, access, notes, valid=None, freeze=(), lanes=112, post=5,
@@ -642,6 +669,8 @@ def specs(channel_set, channel_words, gain_words):
     out["adapt_limit_below"] = lambda: limit_below_case(channel_words, chan)
     out["adapt_commit_beyond"] = lambda: commit_beyond_case(channel_words, chan)
     out["adapt_phase_edge"] = phase_edge_case
+    out["adapt_l_low"] = lambda: start_level_case(channel_words, channel_set[0], "adapt_l_low", START_LEVEL_LOW)
+    out["adapt_l_high"] = lambda: start_level_case(channel_words, channel_set[9], "adapt_l_high", START_LEVEL_HIGH)
     out["adapt_l16"] = lambda: build_adapt_case(channel_words, channel_set[5], "adapt_l16", 16, 5, 2000)
     out["adapt_p2"] = lambda: build_adapt_case(channel_words, channel_set[9], "adapt_p2", 112, 2, 400)
     out["adapt_p8"] = lambda: build_adapt_case(channel_words, channel_set[9], "adapt_p8", 112, 8, 400)

@@ -60,7 +60,7 @@ class StudyEngine(adapt.Engine):
             counts[index] = int(np.sum(-value * regressor))
         counts[adapt.LEVEL] = int(np.sum(value * a0))
         counts[adapt.H1] = int(np.sum(value * a1))
-        return counts
+        return counts, int(np.sum(-value * x[position - 1]))
 
 
 def conv_record(chan):
@@ -109,6 +109,8 @@ RULES = [
     Rule("LMS on the residual", error_bits=4, drop=2, gears=(6, 8, 4096), tap_shift=3),
     Rule("specified"),
 ]
+SPECIFIED = RULES[-1]
+START_LEVELS = (adapt_cases.START_LEVEL_LOW, adapt_cases.START_LEVEL_HIGH, 224)
 
 
 # TABLES
@@ -133,12 +135,18 @@ def main(argv=None):
     with Pool(args.jobs) as pool:
         floor = dict(pool.map(floor_task, indices))
         results = pool.map(adapt_task, [(i, r, None) for r in RULES for i in indices])
+        starts = pool.map(adapt_task, [(i, SPECIFIED, level) for level in START_LEVELS for i in indices])
 
     lines = ["", f"# MSE in dB over the MMSE of the channel file, then the channels within {LIMIT_DB} dB", header,
              row("MMSE set rounded to the formats, not adapted", [floor[i] for i in indices])]
     for rule in RULES:
         rows = sorted((r for r in results if r[1] == rule), key=lambda r: r[0])
         lines.append(row(rule.label(), [r[3] for r in rows]))
+    lines += ["", "# the specified rule from a starting L committed before the adaptation, MMSE levels"
+              + " ".join(f" {gen_cases.solution(c, POST, 'mmse').level}" for c in channel_set[:count]), header]
+    for level in START_LEVELS:
+        rows = sorted((r for r in starts if r[2] == level), key=lambda r: r[0])
+        lines.append(row(f"starting L {level}", [r[3] for r in rows]))
     print("\n".join(lines))
 
     if args.write:

@@ -415,3 +415,12 @@ def test_commit_clamps_a_boundary_value_of_the_same_edge():
     engine, _, got = run(writes=writes, reads=[(18, ADDR["LIMIT_FLAGS"])])
     assert used(engine, 16, LEVEL) == 132 and used(engine, 17, LEVEL) == 131
     assert got[(18, ADDR["LIMIT_FLAGS"])] & (1 << LEVEL)
+
+
+def test_c_plus1_regresses_on_x_while_h1_is_masked():
+    # h1 masked from edge 13 (written at 12): the update at 12 takes the residual sum -32 (8 LSBs at MU 0),
+    # the update at 13 the sum on x(k-1), -20 (5 LSBs); h1 itself stays at 1
+    engine, _, _ = run(writes={12: (ADDR["ADAPT_MASK"], 1 << H1)})
+    assert [used(engine, w, 3) for w in (13, 14, 15)] == [-8, -13, -18]
+    assert [used(engine, w, H1) for w in (13, 14, 15)] == [1, 1, 1]
+    assert [used(engine, w, 4) for w in (13, 14, 15)] == [-5, -10, -15]
