@@ -280,9 +280,9 @@ beq-cases:
 	$(PYTHON) dv/eqmodel/gen_cases.py $(BEQ)/cases
 
 # The adaptation target on the model, the same with other gear settings, and
-# the study of formats and update rules behind its miss. The first and the
-# last rewrite their tables in dv/tests/cases/eq. None runs in CI (about 3,
-# 15 and 7 minutes).
+# the study of the update rules and starting levels behind the chosen rule.
+# The first and the last rewrite their tables in dv/tests/cases/eq. None runs
+# in CI (about 4, 15 and 20 minutes at JOBS=2).
 # Every legal value of each build option elaborates in the simulator, and
 # every illegal one stops it with an error naming the option.
 .PHONY: check-beq-options
