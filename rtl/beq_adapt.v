@@ -105,8 +105,7 @@ module beq_adapt #(
   localparam integer COEF_H1 = NTAPS + 1;
   localparam integer X_W = BEQ_ADC_W;
   localparam integer COEF_C1 = BEQ_FFE_PRE + 1;  // tap c(+1)
-  localparam integer WHOLE_W = BEQ_RESID_GRAD_W;  // whole part of integrator plus step, before the clamp
-  localparam integer DIFF_W = WHOLE_W + 1;  // limit less the whole part's sum
+  localparam integer WHOLE_W = BEQ_RESID_GRAD_W;  // c(+1)'s whole part of integrator plus step
   localparam integer UPPER_FLAGS = 2;  // room negative, zero
   localparam integer LOWER_FLAGS = 3;  // room negative, zero, one
   localparam integer SEGMENTS = 4;  // fraction segments with carries pending between them
@@ -485,32 +484,6 @@ module beq_adapt #(
   // of the fraction. The limit less the step comes from flops and the
   // integrator is taken from it beside the sum. The sum with that carry c is
   // above the limit where room - c < 0, and below it where room - c > 0.
-  function [DIFF_W-1:0] less_step(input [WHOLE_W-1:0] limit, input [WHOLE_W-1:0] step);
-    begin
-      less_step = {limit[WHOLE_W-1], limit} - {step[WHOLE_W-1], step};
-    end
-  endfunction
-
-  function [DIFF_W-1:0] limit_room(input [DIFF_W-1:0] limit_less_step, input [WHOLE_W-1:0] integ, input integ_carry);
-    begin
-      limit_room = limit_less_step - {integ[WHOLE_W-1], integ} - {{(DIFF_W - 1) {1'b0}}, integ_carry};
-    end
-  endfunction
-
-  // Place of the room: bit 0 negative, bit 1 zero, and for a lower limit
-  // bit 2 one.
-  function [UPPER_FLAGS-1:0] upper_place(input [DIFF_W-1:0] room);
-    begin
-      upper_place = {room == {DIFF_W{1'b0}}, room[DIFF_W-1]};
-    end
-  endfunction
-
-  function [LOWER_FLAGS-1:0] lower_place(input [DIFF_W-1:0] room);
-    begin
-      lower_place = {room == {{(DIFF_W - 1) {1'b0}}, 1'b1}, upper_place(room)};
-    end
-  endfunction
-
   function exceeds(input [UPPER_FLAGS-1:0] place, input carry);
     begin
       exceeds = place[0] | (place[1] & carry);
@@ -523,16 +496,10 @@ module beq_adapt #(
     end
   endfunction
 
-  // A coefficient's field on the whole part's width, sign-extended unless it is L.
-  function [WHOLE_W-1:0] widen(input [BEQ_COEF_W-1:0] field, input is_signed);
-    begin
-      widen = {{(WHOLE_W - BEQ_COEF_W) {is_signed & field[BEQ_COEF_W-1]}}, field};
-    end
-  endfunction
-
   // Clamp of a value of the new set to the limits in force after a commit,
   // upper limit first: bit 0 of the result says it was clamped.
-  function [BEQ_COEF_W:0] commit_clamp(input [WHOLE_W-1:0] value, input [WHOLE_W-1:0] lower, input [WHOLE_W-1:0] upper);
+  function [BEQ_COEF_W:0] commit_clamp(input [BEQ_COEF_W:0] value, input [BEQ_COEF_W:0] lower,
+                                       input [BEQ_COEF_W:0] upper);
     reg above;
     reg below;
     begin
@@ -574,6 +541,9 @@ module beq_adapt #(
         assign clamp_now[index] = 1'b0;
       end else begin : g_adapted
         localparam [0:0] IS_SIGNED = (index != COEF_L);
+        localparam integer WW = (index == COEF_C1) ? WHOLE_W : BEQ_COEF_W + 2;  // whole part of integrator plus step
+        localparam integer DW = WW + 1;  // limit less that whole part
+        localparam integer PAD = WW - BEQ_COEF_W;
         localparam integer SHIFT = (index == COEF_L || index == COEF_H1) ? 0 : BEQ_TAP_GRAD_SHIFT;
 
         // step, edge n+10
@@ -648,7 +618,7 @@ module beq_adapt #(
         // fraction of zeros or ones and no pending carries, and the next
         // update reads through it. The late clamp decisions then drive only
         // the override and the active register.
-        reg [WHOLE_W-1:0] whole_q;
+        reg [WW-1:0] whole_q;
         reg whole_carry_q;
         reg [BEQ_ADAPT_FRAC-1:0] fraction_q;
         reg [SEGMENTS-1:0] segment_carry_q;  // bit 0 unused, the lowest segment has none
@@ -661,13 +631,18 @@ module beq_adapt #(
         wire [BEQ_ADAPT_FRAC-1:0] integ_fraction = override_fraction_q ? {BEQ_ADAPT_FRAC{override_ones_q}} : fraction_q;
         wire [SEGMENTS-1:0] integ_segment_carry = segment_carry_q & {SEGMENTS{~override_fraction_q}};
 
-        wire [WHOLE_W-1:0] step_whole = {{(WHOLE_W - GRAD_BITS) {step[STEP_BITS-1]}}, step[STEP_BITS-1:BEQ_ADAPT_FRAC]};
+        wire [WW-1:0] step_whole = {{(WW - GRAD_BITS) {step[STEP_BITS-1]}}, step[STEP_BITS-1:BEQ_ADAPT_FRAC]};
 
-        wire [WHOLE_W-1:0] lower = widen(limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
-        wire [WHOLE_W-1:0] upper = widen(limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
-        wire [WHOLE_W-1:0] lower_next = widen(next_lower[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
-        wire [WHOLE_W-1:0] upper_next = widen(next_upper[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
-        wire [WHOLE_W-1:0] integ_whole = override_q ? widen(override_whole_q, IS_SIGNED) : whole_q;
+        wire [BEQ_COEF_W-1:0] lower_field = limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W];
+        wire [BEQ_COEF_W-1:0] upper_field = limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W];
+        wire [BEQ_COEF_W-1:0] lower_next_field = next_lower[BEQ_COEF_W*index+:BEQ_COEF_W];
+        wire [BEQ_COEF_W-1:0] upper_next_field = next_upper[BEQ_COEF_W*index+:BEQ_COEF_W];
+        wire [WW-1:0] lower = {{PAD{IS_SIGNED & lower_field[BEQ_COEF_W-1]}}, lower_field};
+        wire [WW-1:0] upper = {{PAD{IS_SIGNED & upper_field[BEQ_COEF_W-1]}}, upper_field};
+        wire [WW-1:0] lower_next = {{PAD{IS_SIGNED & lower_next_field[BEQ_COEF_W-1]}}, lower_next_field};
+        wire [WW-1:0] upper_next = {{PAD{IS_SIGNED & upper_next_field[BEQ_COEF_W-1]}}, upper_next_field};
+        wire [WW-1:0] integ_whole = override_q ? {{PAD{IS_SIGNED & override_whole_q[BEQ_COEF_W-1]}}, override_whole_q} :
+            whole_q;
 
         // Segment i generates a carry or passes one on where it is all ones.
         // A segment that passes the carry into it on becomes zero.
@@ -694,29 +669,32 @@ module beq_adapt #(
         // fraction into their carry chains. The carry then takes one gate to
         // each decision and one select to the sum.
         wire carry = chain[SEGMENTS];
-        (* keep *) wire [WHOLE_W-1:0] whole_base = integ_whole + step_whole +
-            {{(WHOLE_W - 1) {1'b0}}, integ_whole_carry};
+        (* keep *) wire [WW-1:0] whole_base = integ_whole + step_whole + {{(WW - 1) {1'b0}}, integ_whole_carry};
         (* keep *) wire [BEQ_COEF_W-1:0] whole_plus = whole_base[BEQ_COEF_W-1:0] + 1'b1;
         wire [BEQ_COEF_W-1:0] sum_whole = carry ? whole_plus : whole_base[BEQ_COEF_W-1:0];
         wire [BEQ_COEF_W-1:0] held_whole = integ_whole[BEQ_COEF_W-1:0] + {{(BEQ_COEF_W - 1) {1'b0}}, integ_whole_carry};
 
-        (* keep *) wire [DIFF_W-1:0] upper_less_step = less_step(upper, step_whole);
-        (* keep *) wire [DIFF_W-1:0] lower_less_step = less_step(lower, step_whole);
-        (* keep *) wire [DIFF_W-1:0] upper_next_less_step = less_step(upper_next, step_whole);
-        (* keep *) wire [DIFF_W-1:0] lower_next_less_step = less_step(lower_next, step_whole);
+        (* keep *) wire [DW-1:0] upper_less_step = {upper[WW-1], upper} - {step_whole[WW-1], step_whole};
+        (* keep *) wire [DW-1:0] lower_less_step = {lower[WW-1], lower} - {step_whole[WW-1], step_whole};
+        (* keep *) wire [DW-1:0] upper_next_less_step = {upper_next[WW-1], upper_next} - {step_whole[WW-1], step_whole};
+        (* keep *) wire [DW-1:0] lower_next_less_step = {lower_next[WW-1], lower_next} - {step_whole[WW-1], step_whole};
 
-        (* keep *) wire [UPPER_FLAGS-1:0] place_upper = upper_place(
-            limit_room(upper_less_step, integ_whole, integ_whole_carry)
-        );
-        (* keep *) wire [LOWER_FLAGS-1:0] place_lower = lower_place(
-            limit_room(lower_less_step, integ_whole, integ_whole_carry)
-        );
-        (* keep *) wire [UPPER_FLAGS-1:0] place_upper_next = upper_place(
-            limit_room(upper_next_less_step, integ_whole, integ_whole_carry)
-        );
-        (* keep *) wire [LOWER_FLAGS-1:0] place_lower_next = lower_place(
-            limit_room(lower_next_less_step, integ_whole, integ_whole_carry)
-        );
+        wire [DW-1:0] integ_room = {integ_whole[WW-1], integ_whole} + {{(DW - 1) {1'b0}}, integ_whole_carry};
+        wire [DW-1:0] room_upper = upper_less_step - integ_room;
+        wire [DW-1:0] room_lower = lower_less_step - integ_room;
+        wire [DW-1:0] room_upper_next = upper_next_less_step - integ_room;
+        wire [DW-1:0] room_lower_next = lower_next_less_step - integ_room;
+
+        // Place of each room: bit 0 negative, bit 1 zero, and for a lower
+        // limit bit 2 one.
+        (* keep *) wire [UPPER_FLAGS-1:0] place_upper = {room_upper == {DW{1'b0}}, room_upper[DW-1]};
+        (* keep *) wire [LOWER_FLAGS-1:0] place_lower = {
+          room_lower == {{(DW - 1) {1'b0}}, 1'b1}, room_lower == {DW{1'b0}}, room_lower[DW-1]
+        };
+        (* keep *) wire [UPPER_FLAGS-1:0] place_upper_next = {room_upper_next == {DW{1'b0}}, room_upper_next[DW-1]};
+        (* keep *) wire [LOWER_FLAGS-1:0] place_lower_next = {
+          room_lower_next == {{(DW - 1) {1'b0}}, 1'b1}, room_lower_next == {DW{1'b0}}, room_lower_next[DW-1]
+        };
 
         // Update clamp to the limits in force, the upper limit first.
         wire crossed = $signed(upper) < $signed(lower);
@@ -740,11 +718,15 @@ module beq_adapt #(
         // flops, so that the update's decisions only pick among them.
         wire late = boundary_now & updated & ~load[index];
         wire [BEQ_COEF_W-1:0] early_field = load[index] ? value : boundary_now ? held_whole : active_q;
-        wire [WHOLE_W-1:0] early_value = widen(early_field, IS_SIGNED);
+        wire [BEQ_COEF_W:0] early_value = {IS_SIGNED & early_field[BEQ_COEF_W-1], early_field};
 
-        wire [BEQ_COEF_W:0] early_clamp = commit_clamp(early_value, lower_next, upper_next);
-        wire [BEQ_COEF_W:0] upper_clamp = commit_clamp(upper, lower_next, upper_next);
-        wire [BEQ_COEF_W:0] lower_clamp = commit_clamp(lower, lower_next, upper_next);
+        wire [BEQ_COEF_W:0] early_clamp = commit_clamp(early_value, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
+        wire [BEQ_COEF_W:0] upper_clamp = commit_clamp(
+            upper[BEQ_COEF_W:0], lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]
+        );
+        wire [BEQ_COEF_W:0] lower_clamp = commit_clamp(
+            lower[BEQ_COEF_W:0], lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]
+        );
         wire early_commit = commit & early_clamp[0];
         wire upper_commit = commit & upper_clamp[0];
         wire lower_commit = commit & lower_clamp[0];
@@ -808,7 +790,7 @@ module beq_adapt #(
         // clamps, a commit clamps or a load wins.
         always @(posedge gclk or negedge rst_n) begin
           if (!rst_n) begin
-            whole_q         <= {WHOLE_W{1'b0}};
+            whole_q         <= {WW{1'b0}};
             whole_carry_q   <= 1'b0;
             fraction_q      <= FRAC_ZERO;
             segment_carry_q <= {SEGMENTS{1'b0}};
