@@ -128,9 +128,10 @@ function automatic int case_first_limit_write();
   return -1;
 endfunction
 
-// Edge of the first access of one kind to an address after an edge, -1 without one.
+// Edge of the first access of one kind to an address after an edge, -1
+// without one. An edge of -1 looks from the first access of the case.
 function automatic int case_access_after(logic [11:0] address, bit write, int after);
-  if (after < 0) return -1;
+  if (after < -1) return -1;
   foreach (u_case.apb_edge[i])
     if (u_case.apb_edge[i] > after && u_case.apb_write[i] == write && u_case.apb_addr[i] == address)
       return u_case.apb_edge[i];
@@ -280,9 +281,15 @@ task automatic test_adapt_named(input string name);
     end
     "adapt_phase_edge":
       if (case_writes(BEQ_REG_ADAPT_MASK, 32'h0, 32'h0) == 0) problem = "no ADAPT_MASK write";
-    "adapt_l_low", "adapt_l_high":
-      if (u_case.set_level(0) == LEVEL_RESET && case_writes(BEQ_REG_LEVEL, 32'h0, 32'h0) == 0)
-        problem = "case starts from the reset L";
+    "adapt_l_low", "adapt_l_high": begin
+      int level_edge = case_access_after(BEQ_REG_LEVEL, 1'b1, -1);
+      int commit_edge = case_access_after(BEQ_REG_COMMIT, 1'b1, level_edge);
+      int enable_edge = case_access_after(BEQ_REG_ADAPT_CTRL, 1'b1, commit_edge);
+      if (level_edge < 0) problem = "no LEVEL write";
+      else if (commit_edge < 0) problem = "no COMMIT after the LEVEL write";
+      else if (enable_edge < 0) problem = "adaptation not enabled after the commit of the starting L";
+      else if (u_case.target_log2 < 0) problem = "no target line";
+    end
     default: problem = "no such adaptation test";
   endcase
   if (problem != "") fail_now($sformatf("case %s: %s", case_name, problem));
