@@ -76,16 +76,6 @@ Open design issues:
 
 Missed targets:
 
-- Adaptation. With taps of 1/256, L and P in quarter y LSBs and sign-error
-  LMS, the mean-squared error read from the MSE register after adaptation
-  from the reset coefficients is within 1 dB of the floating-point MMSE on
-  6 of the 12 channels (ch03, ch06, ch09 to ch12, 0.36 to 0.73 dB), against
-  11 of 12 required. The other six are 1.24 to 2.12 dB above it (ch01 1.24,
-  ch02 1.56, ch04 2.12, ch05 2.03, ch07 1.55, ch08 1.60 dB). The RTL reads the
-  model's figure on every channel, and the tests ``conv_ch01``, ``conv_ch02``,
-  ``conv_ch04``, ``conv_ch05``, ``conv_ch07`` and ``conv_ch08`` are marked
-  ``xfail``. Before this change of formats and update rule only ch12 met the
-  target (``make adapt-study``, table ``dv/tests/cases/eq/adapt_study.txt``).
 - MLSD gain. On the 12 channels of the requirements no detector makes an
   error in 1,999,872 symbols, so the target applies to no channel. On the
   noise-stressed copy of the channels the MLSD makes 1% to 33% more symbol
@@ -99,17 +89,19 @@ Missed targets:
   set with the partner at a weaker preset would be needed, and both change
   the plan.
 - MLSD gain with adaptation running. On the same stressed records with the
-  adaptation on, the MLSD makes as many errors as the DFE on ch10
-  (``gain_adapt_ch10``) and more on ch11 (``gain_adapt_ch11``, ``xfail``).
-  On ch09 and ch12 it now makes one or two errors more than the DFE (95
-  against 93, 392 against 391), and the ch09 record holds fewer than the 100
-  DFE errors that the target needs. Both tests passed before the change of
-  formats and fail now (``gain_adapt_ch09``, ``gain_adapt_ch12``); the RTL
-  equals the model on both records. With ``h1`` written as 0.5 and masked,
-  the MLSD makes more errors than the DFE on every record with 100 or more
-  DFE errors (``gain_adapt_h05_ch07`` to ``gain_adapt_h05_ch12``, ``xfail``).
-  The other channels' records hold fewer than 100 DFE errors and have no
-  test. The cause is the one above.
+  adaptation on, the MLSD makes as many errors as the DFE on ch11
+  (``gain_adapt_ch11``, 247 each) and more on ch10 and ch12 (131 against
+  129, 397 against 391). The ch09 record gives 98 DFE errors, fewer than the
+  100 that the target needs, so its test cannot judge the target.
+  ``gain_adapt_ch09`` and ``gain_adapt_ch12`` passed with taps of 1/64,
+  ``gain_adapt_ch10`` passed with taps of 1/256 before ``c(+1)`` took the
+  residual regressor, and all three fail now. The RTL
+  equals the model on all three records, and the records come from fixed
+  seeds, so they are not chosen again by their outcome. With ``h1`` written
+  as 0.5 and masked, the MLSD makes more errors than the DFE on every record
+  with 100 or more DFE errors (``gain_adapt_h05_ch07`` to
+  ``gain_adapt_h05_ch12``, ``xfail``). The other channels' records hold fewer
+  than 100 DFE errors and have no test. The cause is the one above.
 - The rule of half the DFE's errors (``h1`` of 0.4 or more and a DFE error
   ratio of 1e-3 or less) is checked on the model's gain table, where only
   the exact partial-response rows qualify and meet it. The 400-word RTL
