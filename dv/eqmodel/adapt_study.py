@@ -101,7 +101,7 @@ def floor_task(index):
 
 # RULES OF THE TABLE
 
-# The first row is the rule before this study; the others are the best settings of wider searches of each kind.
+# The first row is the rule before this study, the next three the best settings that we found for their kinds.
 RULES = [
     Rule("previous", gears=(4, 8, 2048), tap_shift=5, residual=False),
     Rule("sign-error on x(k-1)", gears=(5, 9, 8000), tap_shift=3, residual=False),
