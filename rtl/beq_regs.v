@@ -26,6 +26,7 @@ module beq_regs #(
     fast_sets,
     gear_restart,
     mask,
+    mask_next,
     limit_lower,
     limit_upper,
     next_lower,
@@ -90,6 +91,7 @@ module beq_regs #(
   output wire [BEQ_FAST_W-1:0] fast_sets;
   output wire gear_restart;  // ADAPT_GEAR write at this edge
   output wire [NCOEF-1:0] mask;
+  output wire [NCOEF-1:0] mask_next;  // the mask after this edge
   output wire [COEFS_W-1:0] limit_lower;  // limits in force
   output wire [COEFS_W-1:0] limit_upper;
   output wire [COEFS_W-1:0] next_lower;  // limits in force after a commit at this edge
@@ -395,31 +397,33 @@ module beq_regs #(
       .NTAPS(NTAPS),
       .NCOEF(NCOEF)
   ) u_coef (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .access     (access),
-      .complete   (complete),
-      .write      (write_ok),
-      .pwdata     (pwdata),
-      .tap_hot    (word_hot_q[A_TAP0+:BEQ_MAX_TAPS]),
-      .level_hot  (word_hot_q[A_LEVEL]),
-      .h1_hot     (word_hot_q[A_H1]),
-      .mask_hot   (word_hot_q[A_ADAPT_MASK]),
-      .flags_hot  (word_hot_q[A_LIMIT_FLAGS]),
-      .limit_hot  (word_hot_q[A_LIMIT0+:BEQ_COEFS]),
-      .commit     (commit_q),
-      .coef_reset (coef_reset_q),
-      .coef       (coef),
-      .clamp      (clamp),
-      .written    (coef_written),
-      .mask       (mask),
-      .limit_lower(limit_lower),
-      .limit_upper(limit_upper),
-      .next_lower (next_lower),
-      .next_upper (next_upper),
-      .load       (load),
-      .load_value (load_value),
-      .read_data  (coef_read_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .access        (access),
+      .complete      (complete),
+      .complete_write(complete & write_q),
+      .write         (write_ok),
+      .pwdata        (pwdata),
+      .tap_hot       (word_hot_q[A_TAP0+:BEQ_MAX_TAPS]),
+      .level_hot     (word_hot_q[A_LEVEL]),
+      .h1_hot        (word_hot_q[A_H1]),
+      .mask_hot      (word_hot_q[A_ADAPT_MASK]),
+      .flags_hot     (word_hot_q[A_LIMIT_FLAGS]),
+      .limit_hot     (word_hot_q[A_LIMIT0+:BEQ_COEFS]),
+      .commit        (commit_q),
+      .coef_reset    (coef_reset_q),
+      .coef          (coef),
+      .clamp         (clamp),
+      .written       (coef_written),
+      .mask          (mask),
+      .mask_next     (mask_next),
+      .limit_lower   (limit_lower),
+      .limit_upper   (limit_upper),
+      .next_lower    (next_lower),
+      .next_upper    (next_upper),
+      .load          (load),
+      .load_value    (load_value),
+      .read_data     (coef_read_data)
   );
 
   // READ MUX

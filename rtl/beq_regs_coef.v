@@ -7,6 +7,7 @@ module beq_regs_coef #(
     rst_n,
     access,
     complete,
+    complete_write,
     write,
     pwdata,
     tap_hot,
@@ -21,6 +22,7 @@ module beq_regs_coef #(
     clamp,
     written,
     mask,
+    mask_next,
     limit_lower,
     limit_upper,
     next_lower,
@@ -45,6 +47,7 @@ module beq_regs_coef #(
   // APB access, decoded in beq_regs
   input wire access;
   input wire complete;  // the access phase of a pending transfer, from flops
+  input wire complete_write;  // the same for a write that is not refused
   input wire write;
   input wire [DATA_W-1:0] pwdata;
   input wire [BEQ_MAX_TAPS-1:0] tap_hot;  // TAP0 to TAP10 words
@@ -63,6 +66,7 @@ module beq_regs_coef #(
   input wire [NCOEF-1:0] clamp;
   output wire written;  // a coefficient or limit written since the last commit
   output wire [NCOEF-1:0] mask;
+  output wire [NCOEF-1:0] mask_next;  // the mask after this edge
   output wire [COEFS_W-1:0] limit_lower;  // limits in force
   output wire [COEFS_W-1:0] limit_upper;
   output wire [COEFS_W-1:0] next_lower;  // limits in force after a commit now
@@ -149,6 +153,7 @@ module beq_regs_coef #(
 
         assign written_each[c] = written_q;
         assign mask[c] = 1'b0;
+        assign mask_next[c] = 1'b0;
         assign limit_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {BEQ_COEF_W{1'b0}};
         assign limit_upper[c*BEQ_COEF_W+:BEQ_COEF_W] = {BEQ_COEF_W{1'b0}};
         assign next_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {BEQ_COEF_W{1'b0}};
@@ -207,6 +212,7 @@ module beq_regs_coef #(
 
         assign written_each[c] = written_q | limit_written_q;
         assign mask[c] = mask_q;
+        assign mask_next[c] = (complete_write & mask_hot) ? pwdata[BIT] : mask_q;
         assign limit_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {{(BEQ_COEF_W - WIDTH) {SIGNED && lower_q[WIDTH-1]}}, lower_q};
         assign limit_upper[c*BEQ_COEF_W+:BEQ_COEF_W] = {{(BEQ_COEF_W - WIDTH) {SIGNED && upper_q[WIDTH-1]}}, upper_q};
         assign next_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {
