@@ -18,6 +18,7 @@ module beq_adapt #(
     fast_sets,
     gear_restart,
     mask,
+    mask_next,
     limit_lower,
     limit_upper,
     next_lower,
@@ -67,6 +68,7 @@ module beq_adapt #(
   // The main tap is never adapted, so its mask bit and limits are not read.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NCOEF-1:0] mask;
+  input wire [NCOEF-1:0] mask_next;  // the mask after this edge; only h1's bit is read
   input wire [COEFS_W-1:0] limit_lower;  // limits in force
   input wire [COEFS_W-1:0] limit_upper;
   input wire [COEFS_W-1:0] next_lower;  // in force after a commit at this edge
@@ -105,7 +107,6 @@ module beq_adapt #(
   localparam integer COEF_H1 = NTAPS + 1;
   localparam integer X_W = BEQ_ADC_W;
   localparam integer COEF_C1 = BEQ_FFE_PRE + 1;  // tap c(+1)
-  localparam integer WHOLE_W = BEQ_RESID_GRAD_W;  // c(+1)'s whole part of integrator plus step
   localparam integer UPPER_FLAGS = 2;  // room negative, zero
   localparam integer LOWER_FLAGS = 3;  // room negative, zero, one
   localparam integer SEGMENTS = 4;  // fraction segments with carries pending between them
@@ -308,17 +309,32 @@ module beq_adapt #(
   reg [ROW_W-1:0] row_q;
   reg [BEQ_SAMPLE_STRIDE-1:0] phase_hot_q;
   reg [BEQ_GRAD_W*ENTRIES-1:0] sums_q;
-  reg [4*BEQ_RESID_W-1:0] level_terms_q;
+  // Residuals of c(+1), r = 8x(k-1) - L*a1, for each of the four previous
+  // levels of each sampled lane, so that the DFE's decision only picks one.
+  localparam integer C1_ENTRY = COEF_C1 - 1;  // c(+1)'s entry in the row, after the main tap
+  localparam integer LEVELS = 4;
+
   wire [BEQ_RESID_W-1:0] level_one = {{(BEQ_RESID_W - BEQ_LEVEL_W) {1'b0}}, line_end[ROW_W+BEQ_PHASE_W+:BEQ_LEVEL_W]};
   wire [BEQ_RESID_W-1:0] level_three = level_one + (level_one << 1);
+  wire [GROUPS*LEVELS*BEQ_RESID_W-1:0] residual_rows;
 
-  // L times each amplitude, indexed by the level index, for the residual of
-  // c(+1).
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_residual_row
+      wire [X_W-1:0] sample = line_row[(group*ENTRIES+C1_ENTRY)*X_W+:X_W];
+      wire [BEQ_RESID_W-1:0] scaled = {{(BEQ_RESID_W - X_W - 3) {sample[X_W-1]}}, sample, 3'b000};
+      assign residual_rows[group*LEVELS*BEQ_RESID_W+:LEVELS*BEQ_RESID_W] = {
+        scaled - level_three, scaled - level_one, scaled + level_one, scaled + level_three
+      };
+    end
+  endgenerate
+
+  reg [GROUPS*LEVELS*BEQ_RESID_W-1:0] residual_rows_q;
+
   always @(posedge gclk) begin
-    row_q         <= line_row;
-    level_terms_q <= {level_three, level_one, -level_one, -level_three};
-    phase_hot_q   <= {{(BEQ_SAMPLE_STRIDE - 1) {1'b0}}, 1'b1} << line_phase;
-    sums_q        <= line_sums;
+    row_q           <= line_row;
+    residual_rows_q <= residual_rows;
+    phase_hot_q     <= {{(BEQ_SAMPLE_STRIDE - 1) {1'b0}}, 1'b1} << line_phase;
+    sums_q          <= line_sums;
   end
 
   // DFE PORT SELECT, EDGE N+10
@@ -326,6 +342,9 @@ module beq_adapt #(
   // phase is the one carried with the samples, equal to the DFE's.
   wire [BEQ_DEC_W*(LANES+1)-1:0] decisions = {dfe_dec, dfe_prior};
   wire [GROUPS-1:0] error_sign;
+  // A copy of the error signs of its own for the residual of c(+1), which
+  // is the deepest sum, so that the other taps' loads stay off its path.
+  (* dont_touch *) wire [GROUPS-1:0] residual_sign;
   wire [BEQ_DEC_W*GROUPS-1:0] current_dec;
   wire [BEQ_DEC_W*GROUPS-1:0] previous_dec;
 
@@ -352,6 +371,7 @@ module beq_adapt #(
       wire [BEQ_DEC_W*(BEQ_SAMPLE_STRIDE+1)-1:0] group_dec =
           decisions[BEQ_DEC_W*LANE0+:BEQ_DEC_W*(BEQ_SAMPLE_STRIDE+1)];
       assign error_sign[group] = select_bit(dfe_esign[LANE0+:BEQ_SAMPLE_STRIDE], phase_hot_q);
+      assign residual_sign[group] = select_bit(dfe_esign[LANE0+:BEQ_SAMPLE_STRIDE], phase_hot_q);
       assign current_dec[BEQ_DEC_W*group+:BEQ_DEC_W] = select_dec(group_dec[BEQ_DEC_W+:GROUP_DEC_W], phase_hot_q);
       assign previous_dec[BEQ_DEC_W*group+:BEQ_DEC_W] = select_dec(group_dec[0+:GROUP_DEC_W], phase_hot_q);
     end
@@ -397,19 +417,20 @@ module beq_adapt #(
     end
   endfunction
 
-  // L*se*a1 is L*(2d'-3), with d' the previous level index complemented
-  // where the error is negative, so each lane picks one of four terms.
-  function [BEQ_RESID_GRAD_W-1:0] level_terms_sum(input [4*BEQ_RESID_W-1:0] terms, input [BEQ_DEC_W*GROUPS-1:0] levels,
-                                                  input [GROUPS-1:0] negative);
+  // Sum of -se*r over the sampled lanes, r picked by the previous level
+  // index: r where the error is negative, else -r as its complement plus one.
+  function [BEQ_RESID_GRAD_W-1:0] residual_sum(input [GROUPS*4*BEQ_RESID_W-1:0] rows,
+                                               input [BEQ_DEC_W*GROUPS-1:0] levels, input [GROUPS-1:0] negative);
     integer index;
-    reg [BEQ_DEC_W-1:0] level;
+    integer level;
     reg [BEQ_RESID_W-1:0] term;
     begin
-      level_terms_sum = {BEQ_RESID_GRAD_W{1'b0}};
+      residual_sum = {BEQ_RESID_GRAD_W{1'b0}};
       for (index = 0; index < GROUPS; index = index + 1) begin
-        level = levels[index*BEQ_DEC_W+:BEQ_DEC_W] ^ {BEQ_DEC_W{negative[index]}};
-        term = terms[BEQ_RESID_W*level+:BEQ_RESID_W];
-        level_terms_sum = level_terms_sum + {{(BEQ_RESID_GRAD_W - BEQ_RESID_W) {term[BEQ_RESID_W-1]}}, term};
+        level = {{(32 - BEQ_DEC_W) {1'b0}}, levels[index*BEQ_DEC_W+:BEQ_DEC_W]};
+        term = rows[(index*4+level)*BEQ_RESID_W+:BEQ_RESID_W] ^ {BEQ_RESID_W{~negative[index]}};
+        residual_sum = residual_sum + {{(BEQ_RESID_GRAD_W - BEQ_RESID_W) {term[BEQ_RESID_W-1]}}, term} +
+            {{(BEQ_RESID_GRAD_W - 1) {1'b0}}, ~negative[index]};
       end
     end
   endfunction
@@ -541,22 +562,24 @@ module beq_adapt #(
         assign clamp_now[index] = 1'b0;
       end else begin : g_adapted
         localparam [0:0] IS_SIGNED = (index != COEF_L);
-        localparam integer WW = (index == COEF_C1) ? WHOLE_W : BEQ_COEF_W + 2;  // whole part of integrator plus step
+        // Whole part of integrator plus step. The residual step of c(+1) has
+        // up to 14 bits of whole part.
+        localparam integer WW = (index == COEF_C1) ? BEQ_RESID_GRAD_W - BEQ_TAP_GRAD_SHIFT : BEQ_COEF_W + 2;
         localparam integer DW = WW + 1;  // limit less that whole part
         localparam integer PAD = WW - BEQ_COEF_W;
         localparam integer SHIFT = (index == COEF_L || index == COEF_H1) ? 0 : BEQ_TAP_GRAD_SHIFT;
 
         // step, edge n+10
         // c(+1) forms its step on the residual and on x(k-1) both, and the
-        // update takes one by h1's mask bit at its own edge. With
-        // r = 8x(k-1) - L*a1, the residual sum is 8 times the sum on x(k-1)
-        // plus L times h1's sum.
+        // update takes one by h1's mask bit as it stands after the step's
+        // edge, which is the bit seen at the update edge.
         localparam integer GRAD_BITS = (index == COEF_C1) ? BEQ_RESID_GRAD_W : BEQ_GRAD_W;
         localparam integer STEP_BITS = GRAD_BITS + BEQ_ADAPT_FRAC;
 
         wire [BEQ_GRAD_W-1:0] gradient;
-        reg  [ STEP_BITS-1:0] step_q;
-        wire [ STEP_BITS-1:0] step;
+        reg [STEP_BITS-1:0] step_q;
+        wire [BEQ_ADAPT_FRAC-1:0] step_low;  // fraction part of the step
+        wire [GRAD_BITS-1:0] step_top;  // whole part of the step
 
         if (index == COEF_L) begin : g_level
           assign gradient = level_sum(current_dec, error_sign);
@@ -575,18 +598,22 @@ module beq_adapt #(
           wire signed [BEQ_RESID_GRAD_W-1:0] plain_wide = {
             {(BEQ_RESID_GRAD_W - BEQ_GRAD_W) {gradient[BEQ_GRAD_W-1]}}, gradient
           };
-          wire signed [BEQ_RESID_GRAD_W-1:0] level_sum_wide = level_terms_sum(level_terms_q, previous_dec, error_sign);
-          wire signed [BEQ_RESID_GRAD_W-1:0] residual = (plain_wide <<< 3) + level_sum_wide;
+          wire signed [BEQ_RESID_GRAD_W-1:0] residual = residual_sum(residual_rows_q, previous_dec, residual_sign);
           wire signed [STEP_BITS-1:0] plain_now = step_of(plain_wide, BEQ_TAP_GRAD_SHIFT, mu_next);
           wire signed [STEP_BITS-1:0] residual_now = step_of(residual, BEQ_TAP_GRAD_SHIFT, mu_next);
           reg [STEP_BITS-1:0] plain_q;
+          reg residual_q;  // h1 adapts at the update edge
+          (* keep *) reg residual_whole_q;  // copy of residual_q for the whole part
 
           always @(posedge gclk) begin
-            step_q  <= residual_now;
-            plain_q <= plain_now;
+            step_q           <= residual_now;
+            residual_q       <= ~mask_next[COEF_H1];
+            residual_whole_q <= ~mask_next[COEF_H1];
+            plain_q          <= plain_now;
           end
 
-          assign step = mask[COEF_H1] ? plain_q : step_q;
+          assign step_low = residual_q ? step_q[BEQ_ADAPT_FRAC-1:0] : plain_q[BEQ_ADAPT_FRAC-1:0];
+          assign step_top = residual_whole_q ? step_q[STEP_BITS-1:BEQ_ADAPT_FRAC] : plain_q[STEP_BITS-1:BEQ_ADAPT_FRAC];
         end else begin : g_single
           // The bits above the step's own width repeat its sign.
           /* verilator lint_off UNUSEDSIGNAL */
@@ -600,7 +627,8 @@ module beq_adapt #(
             step_q <= step_now;
           end
 
-          assign step = step_q;
+          assign step_low = step_q[BEQ_ADAPT_FRAC-1:0];
+          assign step_top = step_q[STEP_BITS-1:BEQ_ADAPT_FRAC];
         end
 
         // update, edge n+11
@@ -631,7 +659,18 @@ module beq_adapt #(
         wire [BEQ_ADAPT_FRAC-1:0] integ_fraction = override_fraction_q ? {BEQ_ADAPT_FRAC{override_ones_q}} : fraction_q;
         wire [SEGMENTS-1:0] integ_segment_carry = segment_carry_q & {SEGMENTS{~override_fraction_q}};
 
-        wire [WW-1:0] step_whole = {{(WW - GRAD_BITS) {step[STEP_BITS-1]}}, step[STEP_BITS-1:BEQ_ADAPT_FRAC]};
+        wire [WW-1:0] step_whole;
+
+        if (GRAD_BITS > WW) begin : g_step_narrow
+          // The step of c(+1) is its sum shifted left by 18 - mu at least
+          // by 2 less than the sum's width, so its top bits repeat the sign.
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire [GRAD_BITS-1:0] top = step_top;
+          /* verilator lint_on UNUSEDSIGNAL */
+          assign step_whole = top[WW-1:0];
+        end else begin : g_step_wide
+          assign step_whole = {{(WW - GRAD_BITS) {step_top[GRAD_BITS-1]}}, step_top};
+        end
 
         wire [BEQ_COEF_W-1:0] lower_field = limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W];
         wire [BEQ_COEF_W-1:0] upper_field = limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W];
@@ -655,7 +694,7 @@ module beq_adapt #(
         for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin : g_segment
           localparam integer LOW = segment * SEGMENT_W;
           localparam integer WIDTH = (segment == SEGMENTS - 1) ? BEQ_ADAPT_FRAC - LOW : SEGMENT_W;
-          wire [WIDTH:0] part = {1'b0, integ_fraction[LOW+:WIDTH]} + {1'b0, step[LOW+:WIDTH]} +
+          wire [WIDTH:0] part = {1'b0, integ_fraction[LOW+:WIDTH]} + {1'b0, step_low[LOW+:WIDTH]} +
               {{WIDTH{1'b0}}, integ_segment_carry[segment] & (segment != 0)};
           wire ones = &part[WIDTH-1:0];
           wire pass = ones & chain[segment];

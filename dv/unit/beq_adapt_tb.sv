@@ -33,6 +33,7 @@ module beq_adapt_tb;
   logic [         15:0] fast_sets;
   logic                 gear_restart;
   logic [    NCOEF-1:0] mask;
+  logic [    NCOEF-1:0] mask_next;  // ADAPT_MASK after the next edge
   logic [  W*NCOEF-1:0] limit_lower;
   logic [  W*NCOEF-1:0] limit_upper;
   logic [  W*NCOEF-1:0] next_lower;
@@ -73,6 +74,7 @@ module beq_adapt_tb;
       .fast_sets   (fast_sets),
       .gear_restart(gear_restart),
       .mask        (mask),
+      .mask_next   (mask_next),
       .limit_lower (limit_lower),
       .limit_upper (limit_upper),
       .next_lower  (next_lower),
@@ -552,7 +554,7 @@ module beq_adapt_tb;
       u_log2 = 3'd0;
       small_steps = ($urandom_range(1, 0) == 0);
     end
-    mask = ($urandom_range(2, 0) == 0) ? NCOEF'($urandom()) : '0;
+    mask_next = ($urandom_range(2, 0) == 0) ? NCOEF'($urandom()) : '0;
     for (int index = 0; index < NCOEF; index++) random_limits(index);
     if ($urandom_range(2, 0) == 0) begin
       for (int index = 0; index < NCOEF; index++) begin
@@ -619,7 +621,7 @@ module beq_adapt_tb;
     if (adapt_enable && set_count > 0 && adapt_freeze && !was_frozen) freeze_rises_mid_set++;
     if (adapt_enable && set_count > 0 && !adapt_freeze && was_frozen) freeze_falls_mid_set++;
     if ($urandom_range(499, 0) == 0) adapt_enable = ~adapt_enable;
-    if ($urandom_range(699, 0) == 0) mask = NCOEF'($urandom());
+    if ($urandom_range(699, 0) == 0) mask_next = NCOEF'($urandom());
     if ($urandom_range(dense_commits ? 3 : 199, 0) == 0) random_limits($urandom_range(NCOEF - 1, 0));
     if ($urandom_range(999, 0) == 0) u_log2 = 3'($urandom_range(7, 0));
 
@@ -660,8 +662,10 @@ module beq_adapt_tb;
     drive_limits();
   endtask
 
-  // A gear write lands in its registers at its own edge, like a flop.
+  // A gear write lands in its registers at its own edge, like a flop, and so
+  // does a mask write.
   always @(posedge clk) begin
+    mask <= mask_next;
     if (pending_gear) begin
       mu_fast <= next_mu_fast;
       mu_slow <= next_mu_slow;
@@ -725,6 +729,7 @@ module beq_adapt_tb;
     fast_sets = 16'd2048;
     gear_restart = 1'b0;
     mask = '0;
+    mask_next = '0;
     limit_lower = '0;
     limit_upper = '0;
     next_lower = '0;
