@@ -342,9 +342,11 @@ module beq_adapt #(
   // phase is the one carried with the samples, equal to the DFE's.
   wire [BEQ_DEC_W*(LANES+1)-1:0] decisions = {dfe_dec, dfe_prior};
   wire [GROUPS-1:0] error_sign;
-  // A copy of the error signs of its own for the residual of c(+1), which
-  // is the deepest sum, so that the other taps' loads stay off its path.
+  // Copies of the error signs and previous levels of their own for the
+  // residual of c(+1), which is the deepest sum, so that the other taps'
+  // loads stay off its path.
   (* dont_touch *) wire [GROUPS-1:0] residual_sign;
+  (* dont_touch *) wire [BEQ_DEC_W*GROUPS-1:0] residual_levels;
   wire [BEQ_DEC_W*GROUPS-1:0] current_dec;
   wire [BEQ_DEC_W*GROUPS-1:0] previous_dec;
 
@@ -372,6 +374,7 @@ module beq_adapt #(
           decisions[BEQ_DEC_W*LANE0+:BEQ_DEC_W*(BEQ_SAMPLE_STRIDE+1)];
       assign error_sign[group] = select_bit(dfe_esign[LANE0+:BEQ_SAMPLE_STRIDE], phase_hot_q);
       assign residual_sign[group] = select_bit(dfe_esign[LANE0+:BEQ_SAMPLE_STRIDE], phase_hot_q);
+      assign residual_levels[BEQ_DEC_W*group+:BEQ_DEC_W] = select_dec(group_dec[0+:GROUP_DEC_W], phase_hot_q);
       assign current_dec[BEQ_DEC_W*group+:BEQ_DEC_W] = select_dec(group_dec[BEQ_DEC_W+:GROUP_DEC_W], phase_hot_q);
       assign previous_dec[BEQ_DEC_W*group+:BEQ_DEC_W] = select_dec(group_dec[0+:GROUP_DEC_W], phase_hot_q);
     end
@@ -598,7 +601,7 @@ module beq_adapt #(
           wire signed [BEQ_RESID_GRAD_W-1:0] plain_wide = {
             {(BEQ_RESID_GRAD_W - BEQ_GRAD_W) {gradient[BEQ_GRAD_W-1]}}, gradient
           };
-          wire signed [BEQ_RESID_GRAD_W-1:0] residual = residual_sum(residual_rows_q, previous_dec, residual_sign);
+          wire signed [BEQ_RESID_GRAD_W-1:0] residual = residual_sum(residual_rows_q, residual_levels, residual_sign);
           wire signed [STEP_BITS-1:0] plain_now = step_of(plain_wide, BEQ_TAP_GRAD_SHIFT, mu_next);
           wire signed [STEP_BITS-1:0] residual_now = step_of(residual, BEQ_TAP_GRAD_SHIFT, mu_next);
           reg [STEP_BITS-1:0] plain_q;
