@@ -15,7 +15,6 @@ module beq_monitor #(
     settle_sets,
     dfe_dec,
     dfe_valid,
-    dfe_phase,
     dfe_prior,
     dfe_sample_y,
     dfe_level,
@@ -56,7 +55,6 @@ module beq_monitor #(
   // DFE port and samples, edge n+9
   input wire [BEQ_DEC_W*LANES-1:0] dfe_dec;
   input wire dfe_valid;
-  input wire [BEQ_PHASE_W-1:0] dfe_phase;
   input wire [BEQ_DEC_W-1:0] dfe_prior;
   input wire [BEQ_Y_W*SAMPLED-1:0] dfe_sample_y;
   input wire [BEQ_LEVEL_W-1:0] dfe_level;
@@ -83,8 +81,10 @@ module beq_monitor #(
 
   localparam integer GROUP_W = BEQ_SAMPLE_STRIDE * BEQ_DEC_W;
   localparam integer COUNT_W = (1 << BEQ_WIN_W) - 1;  // positions of the longest period
-  localparam integer ABS_W = $clog2(BEQ_ERR_SAT + 1);
-  localparam [ABS_W-1:0] ABS_MAX = BEQ_ERR_SAT[ABS_W-1:0];
+  localparam integer CLIP_W = $clog2(BEQ_ERR_SAT + 1) + 1;  // clipped error, signed
+  localparam integer ERR_LOW_VALUE = -BEQ_ERR_SAT;
+  localparam signed [BEQ_Z_W-1:0] ERR_HIGH = BEQ_ERR_SAT[BEQ_Z_W-1:0];
+  localparam signed [BEQ_Z_W-1:0] ERR_LOW = ERR_LOW_VALUE[BEQ_Z_W-1:0];
   localparam integer FLIGHT = BEQ_LAT_DISAGREE - BEQ_LAT_MON;  // edges a window word keeps the gate open
   localparam integer FLIGHT_W = $clog2(FLIGHT + 1);
   localparam [FLIGHT_W-1:0] FLIGHT_LOAD = FLIGHT[FLIGHT_W-1:0];
@@ -154,6 +154,33 @@ module beq_monitor #(
     end
   end
 
+  // VALID-WORD PHASE
+  // The phase of the word on the DFE port is counted here from the port's
+  // valid, as the DFE counts it, and kept one-hot as well, so that the lane
+  // selects come from flops.
+  reg [BEQ_PHASE_W-1:0] phase_q;
+  reg [BEQ_SAMPLE_STRIDE-1:0] phase_hot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q     <= {BEQ_PHASE_W{1'b0}};
+      phase_hot_q <= {{(BEQ_SAMPLE_STRIDE - 1) {1'b0}}, 1'b1};
+    end else if (dfe_valid) begin
+      phase_q     <= phase_q + 1'b1;
+      phase_hot_q <= {phase_hot_q[BEQ_SAMPLE_STRIDE-2:0], phase_hot_q[BEQ_SAMPLE_STRIDE-1]};
+    end
+  end
+
+  function [BEQ_DEC_W-1:0] select_dec(input [GROUP_W-1:0] lanes, input [BEQ_SAMPLE_STRIDE-1:0] hot);
+    integer lane;
+    begin
+      select_dec = {BEQ_DEC_W{1'b0}};
+      for (lane = 0; lane < BEQ_SAMPLE_STRIDE; lane = lane + 1) begin
+        select_dec = select_dec | (lanes[lane*BEQ_DEC_W+:BEQ_DEC_W] & {BEQ_DEC_W{hot[lane]}});
+      end
+    end
+  endfunction
+
   // ERRORS OF THE SAMPLED LANES
   // L and P times each amplitude, indexed by the level index.
   wire signed [BEQ_Z_W-1:0] level_one = {{(BEQ_Z_W - BEQ_LEVEL_W) {1'b0}}, dfe_level};
@@ -163,7 +190,10 @@ module beq_monitor #(
   wire [PRODUCTS_W-1:0] level_products = {level_three, level_one, -level_one, -level_three};
   wire [PRODUCTS_W-1:0] isi_products = {isi_three, isi_one, -isi_one, -isi_three};
 
-  wire [SAMPLED*ABS_W-1:0] magnitudes;
+  // The error is clipped to +-1023 with its sign, whose square is that of
+  // |e| saturated at 1023, so no absolute value is taken before the take
+  // register.
+  wire [SAMPLED*CLIP_W-1:0] clipped;
   wire [SAMPLE_DEC_W-1:0] sample_dec;
 
   genvar group;
@@ -171,8 +201,8 @@ module beq_monitor #(
     for (group = 0; group < SAMPLED; group = group + 1) begin : g_error
       // The group's 16 decisions with the one before its lane 0 below them.
       wire [GROUP_W+BEQ_DEC_W-1:0] extended;
-      wire [BEQ_DEC_W-1:0] decision = extended[dfe_phase*BEQ_DEC_W+BEQ_DEC_W+:BEQ_DEC_W];
-      wire [BEQ_DEC_W-1:0] prior = extended[dfe_phase*BEQ_DEC_W+:BEQ_DEC_W];
+      wire [BEQ_DEC_W-1:0] decision = select_dec(extended[BEQ_DEC_W+:GROUP_W], phase_hot_q);
+      wire [BEQ_DEC_W-1:0] prior = select_dec(extended[0+:GROUP_W], phase_hot_q);
       wire [BEQ_Y_W-1:0] y_lane = dfe_sample_y[group*BEQ_Y_W+:BEQ_Y_W];
       wire signed [BEQ_Z_W-1:0] sample = {
         {(BEQ_Z_W - BEQ_Y_W - BEQ_LEVEL_FRAC) {y_lane[BEQ_Y_W-1]}}, y_lane, {BEQ_LEVEL_FRAC{1'b0}}
@@ -180,7 +210,8 @@ module beq_monitor #(
       wire signed [BEQ_Z_W-1:0] isi_term = isi_products[prior*BEQ_Z_W+:BEQ_Z_W];
       wire signed [BEQ_Z_W-1:0] level_term = level_products[decision*BEQ_Z_W+:BEQ_Z_W];
       wire signed [BEQ_Z_W-1:0] error = sample - isi_term - level_term;
-      wire [BEQ_Z_W-1:0] magnitude = error[BEQ_Z_W-1] ? -error : error;
+      wire too_high = error > ERR_HIGH;
+      wire too_low = error < ERR_LOW;
 
       if (group == 0) begin : g_first
         assign extended = {dfe_dec[GROUP_W-1:0], dfe_prior};
@@ -188,17 +219,17 @@ module beq_monitor #(
         assign extended = dfe_dec[group*GROUP_W-BEQ_DEC_W+:GROUP_W+BEQ_DEC_W];
       end
 
-      assign magnitudes[group*ABS_W+:ABS_W] = (magnitude > {{(BEQ_Z_W - ABS_W) {1'b0}}, ABS_MAX}) ?
-          ABS_MAX : magnitude[ABS_W-1:0];
+      assign clipped[group*CLIP_W+:CLIP_W] = too_high ? ERR_HIGH[CLIP_W-1:0] :
+          too_low ? ERR_LOW[CLIP_W-1:0] : error[CLIP_W-1:0];
       assign sample_dec[group*BEQ_DEC_W+:BEQ_DEC_W] = decision;
     end
   endgenerate
 
   // TAKE STAGE, EDGE N+10
-  reg [SAMPLED*ABS_W-1:0] magnitudes_t;
+  reg [SAMPLED*CLIP_W-1:0] clipped_t;
 
   always @(posedge gclk) begin
-    magnitudes_t <= magnitudes;
+    clipped_t <= clipped;
   end
 
   // DELAY LINE TO THE DATA PORT
@@ -209,7 +240,7 @@ module beq_monitor #(
   reg [  (LINE_DEPTH+1)*TAG_W-1:0] line_tags_q;
 
   always @(posedge gclk) begin
-    line_q <= {line_q[LINE_DEPTH*ENTRY_W-1:0], dfe_phase, sample_dec};
+    line_q <= {line_q[LINE_DEPTH*ENTRY_W-1:0], phase_q, sample_dec};
   end
 
   always @(posedge gclk or negedge rst_n) begin
@@ -228,8 +259,8 @@ module beq_monitor #(
 
   generate
     for (group = 0; group < SAMPLED; group = group + 1) begin : g_square
-      wire [ABS_W-1:0] value = magnitudes_t[group*ABS_W+:ABS_W];
-      wire [BEQ_ERR_SQ_W-1:0] square = value * value;
+      wire signed [CLIP_W-1:0] value = clipped_t[group*CLIP_W+:CLIP_W];
+      wire signed [BEQ_ERR_SQ_W-1:0] square = value * value;  // at most 1023^2
       assign squares[group*TREE_IN_W+:TREE_IN_W] = {1'b0, square};
     end
   endgenerate

@@ -11,7 +11,8 @@ module beq_adapt_tb;
   localparam int COEF_L = NTAPS;
   localparam int COEF_H1 = NTAPS + 1;
   localparam int FRAC = 20;  // integrator bits below the coefficient
-  localparam int TAP_SHIFT = 5;  // tap updates scaled down against L and h1
+  localparam int TAP_SHIFT = 2;  // tap updates scaled down against L and h1
+  localparam int COEF_C1 = 3;  // tap c(+1), which regresses on the residual while h1 adapts
   localparam int W = 10;  // coefficient slot
   localparam int DFE_LATENCY = 9;
   localparam int UPDATE_LATENCY = 11;
@@ -32,6 +33,7 @@ module beq_adapt_tb;
   logic [         15:0] fast_sets;
   logic                 gear_restart;
   logic [    NCOEF-1:0] mask;
+  logic [    NCOEF-1:0] mask_next;  // ADAPT_MASK after the next edge
   logic [  W*NCOEF-1:0] limit_lower;
   logic [  W*NCOEF-1:0] limit_upper;
   logic [  W*NCOEF-1:0] next_lower;
@@ -72,6 +74,7 @@ module beq_adapt_tb;
       .fast_sets   (fast_sets),
       .gear_restart(gear_restart),
       .mask        (mask),
+      .mask_next   (mask_next),
       .limit_lower (limit_lower),
       .limit_upper (limit_upper),
       .next_lower  (next_lower),
@@ -127,6 +130,8 @@ module beq_adapt_tb;
   int commit_clamps_after_update = 0;  // the update clamped the value that the commit clamps again
   int commit_clamps_after_upper = 0;  // the same with the update at its upper limit
   int phase14_next = 0;
+  int c1_residual_updates = 0;
+  int c1_plain_updates = 0;
   int phase15_next = 0;
   int phase15_next_invalid = 0;
   int freeze_rises_mid_set = 0;
@@ -147,6 +152,7 @@ module beq_adapt_tb;
     bit valid;
     bit adapt;
     int phase;
+    int level;  // L of the word
     int x[LANES];
     bit [1:0] dec[LANES];
     bit esign[LANES];
@@ -268,6 +274,7 @@ module beq_adapt_tb;
     word.valid = adc_valid;
     word.adapt = adc_valid && adapt_enable && !adapt_freeze;
     word.phase = valid_count % 16;
+    word.level = active[COEF_L];
     word.prior = last_dec;
     for (int lane = 0; lane < LANES; lane++) begin
       word.x[lane] = int'($signed(adc_data[7*lane+:7]));
@@ -328,6 +335,10 @@ module beq_adapt_tb;
             bit [1:0] previous;
             previous = (lane == 0) ? old.prior : old.dec[lane-1];
             sum += se * amplitude(previous);
+          end else if (index == COEF_C1 && !mask[COEF_H1]) begin
+            bit [1:0] previous;
+            previous = (lane == 0) ? old.prior : old.dec[lane-1];
+            sum += -se * (8 * x_value(update_word, lane - 1) - old.level * amplitude(previous));
           end else begin
             sum += -se * x_value(update_word, lane - (index - 2));
           end
@@ -353,6 +364,10 @@ module beq_adapt_tb;
     end
 
     // coverage of the update
+    if (update && !mask[COEF_C1]) begin
+      if (mask[COEF_H1]) c1_plain_updates++;
+      else c1_residual_updates++;
+    end
     if (update) begin
       if (step_slow) slow_updates++;
       else fast_updates++;
@@ -539,7 +554,7 @@ module beq_adapt_tb;
       u_log2 = 3'd0;
       small_steps = ($urandom_range(1, 0) == 0);
     end
-    mask = ($urandom_range(2, 0) == 0) ? NCOEF'($urandom()) : '0;
+    mask_next = ($urandom_range(2, 0) == 0) ? NCOEF'($urandom()) : '0;
     for (int index = 0; index < NCOEF; index++) random_limits(index);
     if ($urandom_range(2, 0) == 0) begin
       for (int index = 0; index < NCOEF; index++) begin
@@ -606,7 +621,7 @@ module beq_adapt_tb;
     if (adapt_enable && set_count > 0 && adapt_freeze && !was_frozen) freeze_rises_mid_set++;
     if (adapt_enable && set_count > 0 && !adapt_freeze && was_frozen) freeze_falls_mid_set++;
     if ($urandom_range(499, 0) == 0) adapt_enable = ~adapt_enable;
-    if ($urandom_range(699, 0) == 0) mask = NCOEF'($urandom());
+    if ($urandom_range(699, 0) == 0) mask_next = NCOEF'($urandom());
     if ($urandom_range(dense_commits ? 3 : 199, 0) == 0) random_limits($urandom_range(NCOEF - 1, 0));
     if ($urandom_range(999, 0) == 0) u_log2 = 3'($urandom_range(7, 0));
 
@@ -647,8 +662,10 @@ module beq_adapt_tb;
     drive_limits();
   endtask
 
-  // A gear write lands in its registers at its own edge, like a flop.
+  // A gear write lands in its registers at its own edge, like a flop, and so
+  // does a mask write.
   always @(posedge clk) begin
+    mask <= mask_next;
     if (pending_gear) begin
       mu_fast <= next_mu_fast;
       mu_slow <= next_mu_slow;
@@ -697,7 +714,10 @@ module beq_adapt_tb;
 
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
-    rst_n = 1'b0;
+    // Reset falls once at time 0, so that two-state simulators see an edge
+    // too.
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     test_en = 1'b0;
     adc_data = '0;
     adc_valid = 1'b0;
@@ -709,6 +729,7 @@ module beq_adapt_tb;
     fast_sets = 16'd2048;
     gear_restart = 1'b0;
     mask = '0;
+    mask_next = '0;
     limit_lower = '0;
     limit_upper = '0;
     next_lower = '0;
@@ -794,6 +815,8 @@ module beq_adapt_tb;
              commit_clamps_after_update, commit_clamps_after_upper, commit_clamps_reset);
     $display("updates at phase 14 %0d, at phase 15 with the next word's lanes %0d and with zeros %0d",
              phase14_next, phase15_next, phase15_next_invalid);
+    $display("c(+1) updates on the residual %0d, on x(k-1) with h1 held %0d", c1_residual_updates,
+             c1_plain_updates);
     if (hits_u[0] == 0 || hits_u[3] == 0 || hits_u[7] == 0) fail("a set size was not covered");
     if (fast_updates == 0 || slow_updates == 0 || gear_switches == 0) fail("gears not covered");
     if (gear_writes_ahead_flip == 0 || gear_writes_at_update == 0) fail("gear write next to an update not covered");
@@ -810,6 +833,7 @@ module beq_adapt_tb;
       fail("commit clamps not covered");
     if (phase14_next == 0 || phase15_next == 0 || phase15_next_invalid == 0)
       fail("updates at phases 14 and 15 not covered");
+    if (c1_residual_updates == 0 || c1_plain_updates == 0) fail("c(+1) rules not covered");
     errors += dut.u_checker.errors;
     if (errors == 0) $display("TEST %s PASSED", test_name);
     else $display("TEST %s FAILED (%0d errors)", test_name, errors);

@@ -67,7 +67,6 @@ module beq_monitor_tb;
       .settle_sets  (settle_sets),
       .dfe_dec      (dfe_dec),
       .dfe_valid    (dfe_valid),
-      .dfe_phase    (dfe_phase),
       .dfe_prior    (dfe_prior),
       .dfe_sample_y (dfe_sample_y),
       .dfe_level    (dfe_level),
@@ -187,6 +186,8 @@ module beq_monitor_tb;
     end else begin
       valid = 1'b1;
     end
+    // The DFE port carries no valid word while the block is in reset.
+    if (!rst_n) valid = 1'b0;
     word.valid = valid;
     word.phase = valid_words % 16;
     word.prior = last_decision;
@@ -601,7 +602,10 @@ module beq_monitor_tb;
 
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
-    rst_n = 1'b0;
+    // Reset falls once at time 0, so that two-state simulators see an edge
+    // too.
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     in_reset = 1'b1;
     test_en = 1'b0;
     mon_enable = 1'b0;
