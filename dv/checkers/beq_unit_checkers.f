@@ -1,0 +1,3 @@
+dv/checkers/beq_dfe_checker.sv
+dv/checkers/beq_out_checker.sv
+dv/checkers/beq_unit_bind.sv
