@@ -577,6 +577,39 @@ def commit_beyond_case(channel_words, chan):
     return scenario(channel_words, chan, "adapt_commit_beyond", 260, 1, access, notes)
 
 
+def commit_beyond_update_case(channel_words, chan):
+    """Commits beyond the limits in force on update edges of the same coefficients that are no boundaries, U 4."""
+    access = Access()
+    setup(access, 112, u_log2=2, irq=adapt.IRQ_LIMIT)
+    access.write(20, "LIMIT0", adapt.limit_word(-40, 40), 3)
+    access.write(22, "LIMIT0", adapt.limit_word(0, 700, adapt.LEVEL), adapt.LEVEL)
+    access.write(24, "COMMIT", 1)
+    case = scenario(channel_words, chan, "adapt_commit_beyond_update", 300, 1, access, [])
+    engine = case.expected()[0]
+
+    tap = next(e for e in engine.update_edges if e > 100 and e not in engine.boundary_edges)
+    access.exact_write(tap - APB_SPACING, "TAP0", 100, 3)
+    access.exact_write(tap, "COMMIT", 1)
+    edge = access.read(tap + APB_SPACING, "TAP0", 3) + APB_SPACING
+    edge = access.reads_of(edge, ("LIMIT_FLAGS", "IRQ_STATUS"))
+    access.write(edge, "LIMIT_FLAGS", 0x1FFF)
+    access.write(edge + APB_SPACING, "IRQ_STATUS", adapt.IRQ_LIMIT)
+
+    level = next(e for e in engine.update_edges if e > edge + 20 and e not in engine.boundary_edges)
+    access.exact_write(level - APB_SPACING, "LEVEL", 1000)
+    access.exact_write(level, "COMMIT", 1)
+    access.reads_of(level + APB_SPACING, ("LEVEL", "LIMIT_FLAGS", "IRQ_STATUS"))
+
+    case._expected = None
+    engine = case.expected()[0]
+    for commit in (tap, level):
+        assert commit in engine.update_edges and commit not in engine.boundary_edges
+    assert engine.used[tap + 1][3] == 40 and engine.used[level + 1][adapt.LEVEL] == 700
+    case.notes = [f"U 4, limits c(+1) [-40, 40] and L [0, 700] committed at edge 24; c(+1) 100 committed at update edge"
+                  f" {tap} and L 1000 at update edge {level}, neither a boundary; LIMIT interrupt enabled"]
+    return case
+
+
 def phase_edge_words(words, lanes=112, seed=7):
     """PAM4 at 16 ADC codes a level with noise, except lanes 0 and 1, which alternate between -60 and +60 by word,
     so that the pre-cursor sums of the last two lanes differ in sign between this word's and the next word's
@@ -668,6 +701,7 @@ def specs(channel_set, channel_words, gain_words):
     out["adapt_reset_coef"] = lambda: reset_coef_case(channel_words, chan)
     out["adapt_limit_below"] = lambda: limit_below_case(channel_words, chan)
     out["adapt_commit_beyond"] = lambda: commit_beyond_case(channel_words, chan)
+    out["adapt_commit_beyond_update"] = lambda: commit_beyond_update_case(channel_words, chan)
     out["adapt_phase_edge"] = phase_edge_case
     out["adapt_l_low"] = lambda: start_level_case(channel_words, channel_set[0], "adapt_l_low", START_LEVEL_LOW)
     out["adapt_l_high"] = lambda: start_level_case(channel_words, channel_set[9], "adapt_l_high", START_LEVEL_HIGH)
