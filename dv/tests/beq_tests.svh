@@ -279,6 +279,14 @@ task automatic test_adapt_named(input string name);
       else if (case_writes(BEQ_REG_COMMIT, 32'h3, 32'h1) == 0) problem = "no COMMIT write";
       else if (case_reads(BEQ_REG_LIMIT_FLAGS) == 0) problem = "LIMIT_FLAGS never read";
     end
+    "adapt_commit_beyond_update": begin
+      int tap_writes = 0;
+      for (int t = 0; t < TAPS; t++) tap_writes += case_writes(tap_address(t), 32'h0, 32'h0);
+      if (tap_writes == 0) problem = "no TAP write";
+      else if (case_writes(BEQ_REG_COMMIT, 32'h3, 32'h1) == 0) problem = "no COMMIT write";
+      else if (case_writes(BEQ_REG_ADAPT_CTRL, 32'h70, 32'h0) == case_writes(BEQ_REG_ADAPT_CTRL, 32'h0, 32'h0))
+        problem = "U is 1, so every update edge is a set boundary";
+    end
     "adapt_phase_edge":
       if (case_writes(BEQ_REG_ADAPT_MASK, 32'h0, 32'h0) == 0) problem = "no ADAPT_MASK write";
     "adapt_l_low", "adapt_l_high": begin
