@@ -274,3 +274,62 @@ deframer harness reads the frame verdict and the candidate entry, as their
 simulation checkers do. The responder harness ties the last-request
 register, the first pipeline stage, the magnitude sum, the headroom flags
 and the fallback hold to its own state. A renamed register must be renamed there too.
+
+Bataan-EQ proofs
+~~~~~~~~~~~~~~~~
+
+The Bataan-EQ proofs follow the same rules and run in the same ``make
+formal`` (targets ``formal-beq_out`` and ``formal-beq_dfe``). The same
+properties are written as concurrent assertions in two bound checkers,
+``beq_out_checker`` on ``beq_out`` and ``beq_dfe_checker`` on ``beq_dfe``,
+which the top-level testbench compiles through
+``dv/checkers/beq_unit_checkers.f``. The DFE checker also compares the error
+signs with the serial recursion.
+
+===========  =====================================  ==================  =================  ======  ========
+proof        property                               size                mode and depth     result  run time
+===========  =====================================  ==================  =================  ======  ========
+output       the data port never repeats or loses   8 lanes, numbered   k-induction,       PASS    4 s
+select       a valid word, except the drops of a    words on both       k = 40
+             switch to the DFE, and each drop       paths
+             pulse counts exactly one dropped
+             valid word
+DFE          the prefix-resolved decisions, the     16 lanes, free y,   4 slice tasks,     PASS    220 s
+             previous decision of lane 0 and the    L, P, valid,        bmc depth 2;
+             word's own L and P equal the serial    code and enable     word task,
+             recursion across words and valid                           k-induction,
+             gaps                                                       k = 4
+===========  =====================================  ==================  =================  ======  ========
+
+The run times are those of one run of each proof on its own, the DFE proof
+with two of its five tasks at a time. The results are on the RTL with 10-bit taps and ``L`` and ``P`` in quarter y
+LSBs. Not yet proved formally: that every coefficient set in use lies within
+the limits in force for it, and that a set is never split across a word.
+The top-level checker and the adaptation tests cover both in simulation.
+
+Notes on the harnesses:
+
+- Output select. The harness numbers every word at the DFE port and models
+  the MLSD as a fixed delay of 32 edges from the DFE port. An MLSD word is
+  genuine only if the gated MLSD clock ran at every edge from its first MLSD
+  stage to its output register, and any other MLSD output is a free value
+  marked as not genuine. Each valid word carries a flag that the data port
+  took it from the DFE path. When it leaves the MLSD line it must have been
+  taken once from the DFE path, taken from the MLSD path, or dropped with one
+  drop pulse, and never two of these. The mode request is free. DFE port
+  words stay invalid for 8 edges after a reset, as the DFE pipeline
+  guarantees. A depth of 40 covers the 32-edge line and the MLSD edges before
+  the DFE port.
+- DFE. The harness delays each word with its own ``L`` and ``P`` and slices
+  it with the formula of the specification, written as ``4y >= P·a(k-1) + t``
+  (the same comparison without a subtraction). The solver takes the 192
+  threshold compares of a word far faster a few lanes at a time, so four
+  bounded tasks each prove the slice maps of four lanes equal to those of the
+  specification. The maps are formed from one registered word, so two steps
+  reach every value. The word task then walks the DFE's own maps lane by lane
+  from the last decision of the last valid word and proves the prefix and the
+  outputs by induction.
+- Both proofs read names inside the units: the slice maps, the registered
+  prefix level, the prefix and the previous decision of the DFE, and the mode
+  and switch registers of the output select. A renamed register must be
+  renamed there too.
