@@ -4,7 +4,7 @@ import numpy as np
 
 from . import adapt, model
 from .adapt import ADDR
-from .gen_cases import code_of, word_lines
+from .gen_cases import code_of, solution, word_lines
 
 GENERATOR = "dv/eqmodel/gen_cases.py"
 IRQ_ALL = adapt.IRQ_SETTLED | adapt.IRQ_LIMIT | adapt.IRQ_MSE
@@ -179,7 +179,7 @@ class AdaptCase:
         _, _, _, _, reads = self.expected()
         win, edge = self.target
         value = [d for e, a, d in reads if e == edge and a == ADDR["MSE"]][0]
-        return value / ((1 << win) * self.lanes / adapt.STRIDE)
+        return value / ((1 << win) * self.lanes / adapt.STRIDE * model.LEVEL_ONE ** 2)
 
     def write(self, outdir):
         Path(outdir, f"{self.name}.txt").write_text("\n".join(self.lines()) + "\n")
@@ -257,10 +257,9 @@ def channel_adapt_case(channel_words, chan, name, words, mode, lanes=112, post=5
 
 def code_for(chan, post):
     try:
-        level = chan.solution(post, "mmse").level
+        return code_of(solution(chan, post, "mmse"))
     except KeyError:
-        level = model.RESET_LEVEL
-    return int(np.clip(level, model.CODE_MIN, model.CODE_MAX))
+        return (model.RESET_LEVEL + (model.LEVEL_ONE >> 1)) >> model.LEVEL_FRAC
 
 
 def conv_words(lanes=112):
@@ -275,11 +274,38 @@ def conv_case(channel_words, chan, name, lanes=112, post=5):
     last = ((words >> CONV_WIN) << CONV_WIN) - 1
     edge = access.read(last + adapt.LAT_MSE + 1, "MSE")
     access.read(edge + APB_SPACING, "MON_STATUS")
-    mmse = chan.solution(post, "mmse").mse
+    mmse = solution(chan, post, "mmse").mse
     notes = [f"channel {chan.name}, {chan.loss_db:.2f} dB at Nyquist, adaptation from the reset set with the reset"
              f" gears and U, windows of {1 << CONV_WIN} words from word 0"]
     return AdaptCase(name, lanes, post, code_for(chan, post), reset_set(post), adc, np.ones(words, dtype=bool),
                      sent, 0, access, notes=notes, check_mlsd=False, target=(CONV_WIN, edge), mmse=mmse)
+
+
+# STARTING L AT THE ENDS OF ITS RANGE
+
+START_LEVEL_LOW = 0
+START_LEVEL_HIGH = 192          # 1.5 times the level of every channel's MMSE set
+
+
+def start_level_case(channel_words, chan, name, level, lanes=112, post=5):
+    """The adaptation target from a starting L committed before the enable, on a record of 2^20 symbols."""
+    words = conv_words(lanes)
+    adc, sent = channel_words(chan, name, words, lanes)
+    access = Access()
+    edge = access.write(0, "LEVEL", level) + APB_SPACING
+    edge = access.write(edge, "COMMIT", 1) + APB_SPACING
+    edge = access.write(edge, "ADAPT_CTRL", adapt.ctrl_word(1, 0)) + APB_SPACING
+    access.write(edge, "MON_CTRL", adapt.mon_word(1, CONV_WIN, CONV_WIN))
+    last = ((words >> CONV_WIN) << CONV_WIN) - 1
+    edge = access.read(last + adapt.LAT_MSE + 1, "MSE")
+    access.read(edge + APB_SPACING, "MON_STATUS")
+    access.coefs(edge + 2 * APB_SPACING, post)
+    mmse = solution(chan, post, "mmse")
+    notes = [f"channel {chan.name}, {chan.loss_db:.2f} dB at Nyquist, L {level} ({level / mmse.level:.2f} times the MMSE"
+             f" level {mmse.level}) committed at edge 2, then the adaptation with the reset gears and U from word 5,"
+             f" windows of {1 << CONV_WIN} words from word 0"]
+    return AdaptCase(name, lanes, post, code_for(chan, post), reset_set(post), adc, np.ones(words, dtype=bool),
+                     sent, 0, access, notes=notes, check_mlsd=False, target=(CONV_WIN, edge), mmse=mmse.mse)
 
 
 # SCENARIOS
@@ -320,14 +346,14 @@ def commit_case(channel_words, chan):
     setup(access, 112, u_log2=2)
     post = 5
     values = adapt.set_to_coefs(model.reset_taps(post), model.RESET_LEVEL, model.RESET_H1)
-    values[3] = -12
-    values[adapt.LEVEL] = 30
+    values[3] = -48
+    values[adapt.LEVEL] = 120
     first = access.commit_set(100, values, post)
     access.coefs(first + APB_SPACING, post)
     access.exact_write(199, "H1", 40)
     frozen = access.exact_write(201, "COMMIT", 1)
-    access.exact_write(228, "TAP0", 5, 0)
-    access.exact_write(230, "TAP0", 9, 0)
+    access.exact_write(228, "TAP0", 20, 0)
+    access.exact_write(230, "TAP0", 36, 0)
     twice = access.exact_write(232, "COMMIT", 1)
     access.coefs(240, post)
     freeze = [(190, 1), (260, 0)]
@@ -342,8 +368,8 @@ def commit_case(channel_words, chan):
 
     # commit of c(+2) and L on a boundary
     bound = next(e for e in engine.boundary_edges if e > edge + 10)
-    access.exact_write(bound - 2 * APB_SPACING, "TAP0", 7, 4)
-    access.exact_write(bound - APB_SPACING, "LEVEL", 34)
+    access.exact_write(bound - 2 * APB_SPACING, "TAP0", 28, 4)
+    access.exact_write(bound - APB_SPACING, "LEVEL", 136)
     access.exact_write(bound, "COMMIT", 1)
     access.coefs(bound + APB_SPACING, post)
 
@@ -361,33 +387,36 @@ def commit_case(channel_words, chan):
 def limits_case(channel_words, chan):
     access = Access()
     setup(access, 112, irq=adapt.IRQ_LIMIT)
-    # L and c(-2) meet odd upper limits, so that a lost bit 0 shows
-    access.write(10, "LIMIT0", adapt.limit_word(3, 20), 3)         # c(+1) held at its lower limit
-    access.write(12, "LIMIT0", adapt.limit_word(0, 31), adapt.LEVEL)
-    access.write(14, "LIMIT0", adapt.limit_word(3, -3), 1)         # crossed, the lower limit wins
-    access.write(16, "LIMIT0", adapt.limit_word(1, 2), adapt.H1)
+    # L and c(-2) meet odd upper limits, so that a lost bit 0 shows; the commit clamps the reset set to them
+    access.write(10, "LIMIT0", adapt.limit_word(12, 80), 3)                    # c(+1) held at its lower limit
+    access.write(12, "LIMIT0", adapt.limit_word(0, 127, adapt.LEVEL), adapt.LEVEL)
+    access.write(14, "LIMIT0", adapt.limit_word(12, -12), 1)                  # crossed, the lower limit wins
+    access.write(16, "LIMIT0", adapt.limit_word(1, 2, adapt.H1), adapt.H1)
     access.read(18, "LIMIT0", 1)
+    access.write(20, "COMMIT", 1)
+    access.reads_of(22, ("LIMIT0", "LIMIT_FLAGS"))
     status_reads(access, 60, 5)
     access.write(150, "IRQ_STATUS", adapt.IRQ_LIMIT)               # meets a new clamp, stays set
     access.write(152, "LIMIT_FLAGS", 1 << 1)
     access.reads_of(154, ("IRQ_STATUS", "LIMIT_FLAGS"))
     for step, c in enumerate((3, adapt.LEVEL, 1, adapt.H1)):
         access.write(200 + APB_SPACING * step, "LIMIT0", adapt.limit_reset(c), c)
+    access.write(208, "COMMIT", 1)
     access.write(230, "LIMIT_FLAGS", 0x1FFF)
     access.write(232, "IRQ_STATUS", adapt.IRQ_LIMIT)
     status_reads(access, 260, 5)
 
-    # the commit stands outside the limits while c(-2) is masked, and its next update clamps it
+    # a commit beyond the new limit of c(-2) while it is masked is clamped at the commit all the same
     access.write(296, "ADAPT_MASK", 1 << 0)
-    access.write(300, "LIMIT0", adapt.limit_word(-2, 3), 0)
-    access.write(302, "TAP0", 40, 0)
+    access.write(300, "LIMIT0", adapt.limit_word(-8, 13), 0)
+    access.write(302, "TAP0", 160, 0)
     access.write(304, "COMMIT", 1)
     access.read(306, "TAP0", 0)
     access.write(308, "ADAPT_MASK", 0)
     access.reads_of(320, ("TAP0", "LIMIT_FLAGS", "IRQ_STATUS"))
-    notes = ["limits: c(+1) [3, 20], L [0, 31], c(-1) crossed [3, -3], h1 [1, 2], reset limits written at edges"
-             " 200-206, c(-2) [-2, 3] with 40 committed at edge 304 while masked (edges 297-308), LIMIT interrupt"
-             " enabled"]
+    notes = ["limits committed at edge 20: c(+1) [12, 80], L [0, 127], c(-1) crossed [12, -12], h1 [1, 2]; reset"
+             " limits written at edges 200-206 and committed at 208; c(-2) [-8, 13] with 160 committed at edge 304"
+             " while masked (edges 297-308); LIMIT interrupt enabled"]
     return scenario(channel_words, chan, "adapt_limits", 360, 0, access, notes)
 
 
@@ -481,7 +510,7 @@ def reset_coef_case(channel_words, chan):
     access.write(200, "COMMIT", 2)
     edge = access.reads_of(202, ("LEVEL", "H1", "ADAPT_STATUS"))
     access.coefs(edge, 5)
-    values = adapt.set_to_coefs([4, -3, 60, -10, 2, 0, 1, 0], 36, -20)
+    values = adapt.set_to_coefs([16, -12, 240, -40, 8, 0, 4, 0], 144, -20)
     access.write(300, "ADAPT_GEAR", adapt.gear_word(4, 8, 20))
     edge = access.commit_set(320, values, 5, bits=3)                 # the coefficient reset wins
     access.coefs(edge + APB_SPACING, 5)
@@ -489,6 +518,124 @@ def reset_coef_case(channel_words, chan):
     access.coefs(edge + APB_SPACING, 5)
     notes = ["coefficient reset at edge 200, shadows written and COMMIT with both bits, then a plain commit"]
     return scenario(channel_words, chan, "adapt_reset_coef", 440, 0, access, notes)
+
+
+def limit_below_case(channel_words, chan):
+    """An upper limit of L written below the adapted L, in force only from the commit 40 words later."""
+    access = Access()
+    setup(access, 112, irq=adapt.IRQ_LIMIT)
+    case = scenario(channel_words, chan, "adapt_limit_below", 360, 1, access, [])
+    engine = case.expected()[0]
+    live = int(engine.used[200][adapt.LEVEL])
+    upper = live - 10
+    written = access.exact_write(200, "LIMIT0", adapt.limit_word(0, upper, adapt.LEVEL), adapt.LEVEL)
+    access.reads_of(202, ("LIMIT0", "LEVEL", "LIMIT_FLAGS", "IRQ_STATUS"))
+    access.read(220, "LIMIT0", adapt.LEVEL)
+    commit = access.exact_write(240, "COMMIT", 1)
+    access.read(242, "LIMIT_FLAGS")
+    access.read(244, "LIMIT0", adapt.LEVEL)
+    access.read(246, "LEVEL")
+    access.read(248, "IRQ_STATUS")
+    status_reads(access, 300, 5)
+    case._expected = None
+    engine = case.expected()[0]
+    assert int(engine.used[commit][adapt.LEVEL]) > upper and int(engine.used[commit + 1][adapt.LEVEL]) == upper
+    case.notes = [f"{chan.name}, adapting from the reset set in MLSD mode, L at {live} when its upper limit is written"
+                  f" as {upper} at edge {written}; the limit and the clamp wait for the commit at edge {commit};"
+                  " LIMIT interrupt enabled"]
+    return case
+
+
+def commit_beyond_case(channel_words, chan):
+    access = Access()
+    setup(access, 112, irq=adapt.IRQ_LIMIT)
+    post = 5
+    access.write(20, "LIMIT0", adapt.limit_word(-40, 40), 3)
+    access.write(22, "COMMIT", 1)
+
+    # c(+1) committed beyond the upper limit in force
+    access.write(100, "TAP0", 100, 3)
+    access.write(102, "COMMIT", 1)
+    access.reads_of(104, ("TAP0", "LIMIT_FLAGS", "IRQ_STATUS"))
+    access.write(120, "LIMIT_FLAGS", 0x1FFF)
+    access.write(122, "IRQ_STATUS", adapt.IRQ_LIMIT)
+
+    # limits and values in one commit: h1 and L beyond the limits written with them, c(-1) on crossed limits
+    access.write(160, "LIMIT0", adapt.limit_word(-10, 10, adapt.H1), adapt.H1)
+    access.write(162, "H1", 50)
+    access.write(164, "LIMIT0", adapt.limit_word(0, 700, adapt.LEVEL), adapt.LEVEL)
+    access.write(166, "LEVEL", 1000)
+    access.write(168, "LIMIT0", adapt.limit_word(20, -20), 1)
+    access.write(170, "TAP0", 0, 1)
+    access.write(172, "COMMIT", 1)
+    access.reads_of(174, ("LIMIT_FLAGS", "H1", "LEVEL"))
+    access.read(180, "LIMIT0", adapt.H1)
+    access.read(182, "LIMIT0", 1)
+    access.coefs(190, post)
+    notes = ["c(+1) limits [-40, 40] committed at edge 22, c(+1) 100 committed at 102; h1 [-10, 10] with h1 50,"
+             " L [0, 700] with L 1000 and c(-1) crossed [20, -20] with c(-1) 0, all committed at 172"]
+    return scenario(channel_words, chan, "adapt_commit_beyond", 260, 1, access, notes)
+
+
+def commit_beyond_update_case(channel_words, chan):
+    """Commits beyond the limits in force on update edges of the same coefficients that are no boundaries, U 4."""
+    access = Access()
+    setup(access, 112, u_log2=2, irq=adapt.IRQ_LIMIT)
+    access.write(20, "LIMIT0", adapt.limit_word(-40, 40), 3)
+    access.write(22, "LIMIT0", adapt.limit_word(0, 700, adapt.LEVEL), adapt.LEVEL)
+    access.write(24, "COMMIT", 1)
+    case = scenario(channel_words, chan, "adapt_commit_beyond_update", 300, 1, access, [])
+    engine = case.expected()[0]
+
+    tap = next(e for e in engine.update_edges if e > 100 and e not in engine.boundary_edges)
+    access.exact_write(tap - APB_SPACING, "TAP0", 100, 3)
+    access.exact_write(tap, "COMMIT", 1)
+    edge = access.read(tap + APB_SPACING, "TAP0", 3) + APB_SPACING
+    edge = access.reads_of(edge, ("LIMIT_FLAGS", "IRQ_STATUS"))
+    access.write(edge, "LIMIT_FLAGS", 0x1FFF)
+    access.write(edge + APB_SPACING, "IRQ_STATUS", adapt.IRQ_LIMIT)
+
+    level = next(e for e in engine.update_edges if e > edge + 20 and e not in engine.boundary_edges)
+    access.exact_write(level - APB_SPACING, "LEVEL", 1000)
+    access.exact_write(level, "COMMIT", 1)
+    access.reads_of(level + APB_SPACING, ("LEVEL", "LIMIT_FLAGS", "IRQ_STATUS"))
+
+    case._expected = None
+    engine = case.expected()[0]
+    for commit in (tap, level):
+        assert commit in engine.update_edges and commit not in engine.boundary_edges
+    assert engine.used[tap + 1][3] == 40 and engine.used[level + 1][adapt.LEVEL] == 700
+    case.notes = [f"U 4, limits c(+1) [-40, 40] and L [0, 700] committed at edge 24; c(+1) 100 committed at update edge"
+                  f" {tap} and L 1000 at update edge {level}, neither a boundary; LIMIT interrupt enabled"]
+    return case
+
+
+def phase_edge_words(words, lanes=112, seed=7):
+    """PAM4 at 16 ADC codes a level with noise, except lanes 0 and 1, which alternate between -60 and +60 by word,
+    so that the pre-cursor sums of the last two lanes differ in sign between this word's and the next word's
+    lanes 0 and 1."""
+    rng = np.random.default_rng(seed)
+    sent = rng.integers(0, 4, (words, lanes))
+    adc = 16 * (2 * sent - 3) + rng.integers(-3, 4, (words, lanes))
+    sign = np.where(np.arange(words) % 2 == 0, 1, -1)[:, None]
+    adc[:, :2] = 60 * sign
+    return np.clip(adc, model.ADC_MIN, model.ADC_MAX), sent
+
+
+def phase_edge_case():
+    access = Access()
+    edge = access.write(0, "ADAPT_CTRL", adapt.ctrl_word(1, 0)) + APB_SPACING
+    edge = access.write(edge, "ADAPT_GEAR", adapt.gear_word(0, 0, 0)) + APB_SPACING
+    held = ((1 << adapt.COEFS) - 1) & ~((1 << 0) | (1 << 1))
+    access.write(edge, "ADAPT_MASK", held)
+    for at in (150, 300):
+        access.coefs(at, 5)
+    words = 340
+    adc, sent = phase_edge_words(words)
+    notes = ["PAM4 at 16 codes a level, lanes 0 and 1 at +60 in even and -60 in odd words; only c(-2) and c(-1) adapt,"
+             " at MU 0, so the updates at phases 14 and 15 take lanes 0 and 1 of the next word"]
+    return AdaptCase("adapt_phase_edge", 112, 5, 8, reset_set(5), adc, np.ones(words, dtype=bool), sent, 0, access,
+                     notes=notes)
 
 
 # GAIN RECORDS WITH ADAPTATION
@@ -536,10 +683,10 @@ def specs(channel_set, channel_words, gain_words):
         name = f"conv_{chan.name}"
         out[name] = (lambda c=chan, n=name: conv_case(channel_words, c, n))
         out[f"gain_adapt_{chan.name}"] = (lambda c=chan: gain_adapt_case(
-            channel_words, c, f"gain_adapt_{c.name}", f"{c.name}_gain_stress", c.solution(5, "stress_mmse"), 0,
+            channel_words, c, f"gain_adapt_{c.name}", f"{c.name}_gain_stress", solution(c, 5, "stress_mmse"), 0,
             gain_words))
         out[f"gain_adapt_h05_{chan.name}"] = (lambda c=chan: gain_adapt_case(
-            channel_words, c, f"gain_adapt_h05_{c.name}", f"{c.name}_gain_stress_h05", c.solution(5, "stress_half"),
+            channel_words, c, f"gain_adapt_h05_{c.name}", f"{c.name}_gain_stress_h05", solution(c, 5, "stress_half"),
             1 << adapt.H1, gain_words))
 
     chan = channel_set[SCENARIO_CHANNEL]
@@ -552,6 +699,12 @@ def specs(channel_set, channel_words, gain_words):
     out["adapt_monitor"] = lambda: monitor_case(channel_words, noisy(channel_set[COLD_CHANNEL]))
     out["adapt_gear"] = lambda: gear_case(channel_words, chan)
     out["adapt_reset_coef"] = lambda: reset_coef_case(channel_words, chan)
+    out["adapt_limit_below"] = lambda: limit_below_case(channel_words, chan)
+    out["adapt_commit_beyond"] = lambda: commit_beyond_case(channel_words, chan)
+    out["adapt_commit_beyond_update"] = lambda: commit_beyond_update_case(channel_words, chan)
+    out["adapt_phase_edge"] = phase_edge_case
+    out["adapt_l_low"] = lambda: start_level_case(channel_words, channel_set[0], "adapt_l_low", START_LEVEL_LOW)
+    out["adapt_l_high"] = lambda: start_level_case(channel_words, channel_set[9], "adapt_l_high", START_LEVEL_HIGH)
     out["adapt_l16"] = lambda: build_adapt_case(channel_words, channel_set[5], "adapt_l16", 16, 5, 2000)
     out["adapt_p2"] = lambda: build_adapt_case(channel_words, channel_set[9], "adapt_p2", 112, 2, 400)
     out["adapt_p8"] = lambda: build_adapt_case(channel_words, channel_set[9], "adapt_p8", 112, 8, 400)
