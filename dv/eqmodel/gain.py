@@ -13,7 +13,7 @@ if __package__ in (None, ""):
     import dv.eqmodel  # noqa: F401
     __package__ = "dv.eqmodel"
 
-from . import channels, model
+from . import channels, gen_cases, model
 
 GENERATOR = "dv/eqmodel/gain.py"
 TABLE_FILE = channels.CASES / "gain_table.txt"
@@ -44,7 +44,7 @@ MARGIN_GROWTH = 1.05        # and makes at most this many times the provisional 
 CONDITIONS = ("nominal", "stress", "ideal")
 SETTINGS = ("mmse", "half")
 IDEAL_SEED = 4000
-IDEAL_LEVEL = 32
+IDEAL_LEVEL = 32            # y LSBs
 IDEAL_SER = (1e-4, 1e-3, 1e-2)
 IDEAL_H1 = {"h03": 38, "h05": 64}
 
@@ -116,7 +116,7 @@ def ideal_record(index, h1, words):
     levels = rng.integers(0, 4, (words, LANES))
     a = (2 * levels - 3).reshape(-1)
     before = np.concatenate([[-3], a[:-1]])
-    post = int(model.postcursor(IDEAL_LEVEL, h1))
+    post = int(model.postcursor(IDEAL_LEVEL * model.LEVEL_ONE, h1)) / model.LEVEL_ONE
     sigma = IDEAL_LEVEL / norm.isf(IDEAL_SER[index] / 1.5)
     y = np.round(IDEAL_LEVEL * a + post * before + sigma * rng.standard_normal(a.size)).astype(np.int64)
     return np.clip(y, model.Y_MIN, model.Y_MAX).reshape(words, LANES), levels
@@ -125,19 +125,19 @@ def ideal_record(index, h1, words):
 def measure(index, condition, setting, variants=VARIANTS, ladder=LADDER_WORDS):
     if condition == "ideal":
         h1 = IDEAL_H1[setting]
-        level, name, loss = IDEAL_LEVEL, f"id{index + 1}", 0.0
+        level, name, loss = IDEAL_LEVEL * model.LEVEL_ONE, f"id{index + 1}", 0.0
         make = lambda words: ideal_record(index, h1, words)  # noqa: E731
     else:
         chan = channels.read()[index]
         if condition == "stress":
             chan = chan.stressed()
-            solution = chan.solution(POST, "stress_" + setting)
+            solution = gen_cases.solution(chan, POST, "stress_" + setting)
         else:
-            solution = chan.solution(POST, setting)
+            solution = gen_cases.solution(chan, POST, setting)
         h1, level, name, loss = solution.h1, solution.level, chan.name, chan.loss_db
         make = lambda words: channel_record(chan, solution, words)  # noqa: E731
     post = int(model.postcursor(level, h1))
-    code = int(np.clip(level, model.CODE_MIN, model.CODE_MAX))
+    code = gen_cases.code_of(channels.Solution(POST, setting, [], level, h1, 0.0, 0.0, 0.0))
 
     for words in ladder:
         y, sent = make(words)
