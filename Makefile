@@ -299,6 +299,13 @@ adapt-sweep:
 adapt-study:
 	$(PYTHON) dv/eqmodel/adapt_study.py --write
 
+# MLSD gain on the receiver-ISI copy of the channels, on the model alone over
+# records of 2^22 symbols. It rewrites dv/tests/cases/eq/rx_isi_table.txt, from
+# which the RTL slice cases are written, and does not run in CI.
+.PHONY: gain-rx-isi
+gain-rx-isi:
+	$(PYTHON) dv/eqmodel/rx_isi.py --jobs 3
+
 check-beq-header:
 	$(PYTHON) dv/tests/beq_check_header.py
 
