@@ -114,9 +114,27 @@ Missed targets:
   100 or more DFE errors (``gain_adapt_h05_ch07`` to ``gain_adapt_h05_ch12``,
   ``xfail``). The other channels' records hold fewer than 100 DFE errors and
   have no test. The cause is the one above.
+- MLSD gain on the receiver-ISI copy of the channels (partner at its main
+  tap alone, records of 4,194,400 symbols with 1,843 to 2,314 DFE errors,
+  ``make gain-rx-isi``, README, Bataan-EQ results). With ``h1`` adapted the
+  MLSD makes more errors than the DFE on all 12 channels (MLSD/DFE 1.001 on
+  ch05, ch10, ch11 and ch12, up to 1.100 on ch07). With ``h1`` held at 0.5
+  it makes more on ch01 to ch09 (1.086 to 1.436) and fewer on ch10 to ch12
+  (0.913 to 0.978), but never half of the DFE's errors, although every one
+  of these records has a DFE error ratio below 1e-3. The model test
+  ``test_rx_isi_gain`` checks the table and is marked ``xfail``. The pulses
+  of the channel set already include the channel generator's fixed receive
+  FFE, which cancels the first two post-cursors, so the copy carries only
+  pre-cursor ISI. The adapted ``h1`` stays between -0.03 and -0.01, and a
+  held ``h1`` of 0.5 is made by the FFE, which colours the noise like the
+  target, as on the stressed copy. A copy that also drops the generator's
+  receive FFE would leave the post-cursors to Bataan-EQ, and that is a change
+  of the plan.
 - The rule of half the DFE's errors (``h1`` of 0.4 or more and a DFE error
   ratio of 1e-3 or less) is checked on the model's gain table, where only
-  the exact partial-response rows qualify and meet it. The 400-word RTL
+  the exact partial-response rows qualify and meet it, and on the table of
+  the receiver-ISI copy, where the 12 records with ``h1`` held at 0.5
+  qualify and miss it (above). The 400-word RTL
   records never qualify, because every one with 100 DFE errors has a ratio
   above 1e-3.
 
@@ -131,4 +149,11 @@ Checks not yet run:
   7,168 samples in a 1,024-word window), the estimate that software reads.
 - The noise-stressed channel copy and the exact partial-response rows are
   constructions of the reference model (``dv/eqmodel/channels.py``), not
-  channels of the requirements.
+  channels of the requirements. The receiver-ISI copy
+  (``dv/eqmodel/rx_isi.py``) is the plan's, but its ADC gain keeps five
+  noise standard deviations above the ISI peak. The raised noise has a
+  standard deviation of about 0.27 of the main cursor, so with the peak
+  alone at full scale many samples of the outer levels would clip.
+- The gain figures of the receiver-ISI copy come from the model alone. The
+  RTL runs 400 words of each of its 24 records (``rx_isi_*``), which checks
+  agreement, not the gain.
