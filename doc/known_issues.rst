@@ -96,24 +96,28 @@ Missed targets:
   which is a change of the plan.
 - MLSD gain. On the 12 channels of the requirements no detector makes an
   error in 1,999,872 symbols, so the target applies to no channel. On the
-  noise-stressed copy of the channels the MLSD makes 1% to 33% more symbol
+  noise-stressed copy of the channels the MLSD makes 0.2% to 29% more symbol
   errors than the DFE on every record with 100 or more DFE errors, both with
   ``h1`` as solved and with ``h1`` written as 0.5 (README, Bataan-EQ
   results). The tests ``gain_ch10`` to ``gain_ch12`` and ``gain_h05_ch08`` to
-  ``gain_h05_ch12`` check the target and are marked ``xfail``. The channels
+  ``gain_h05_ch12`` check the target and are marked ``xfail``. The ch07
+  record with ``h1`` written as 0.5 has 102 DFE errors at the present
+  formats and no test yet. The channels
   carry almost no ISI after the partner's best preset, so a post-cursor in
   the target is made by the FFE and colours the noise like the target. A
   detector that whitens the noise (noise-predictive metrics) or a channel
   set with the partner at a weaker preset would be needed, and both change
   the plan.
 - MLSD gain with adaptation running. On the same stressed records with the
-  adaptation on, the MLSD makes at most the DFE's errors on ch09 and ch12
-  (``gain_adapt_ch09``, ``gain_adapt_ch12``) and more on ch10 and ch11
-  (``gain_adapt_ch10``, ``gain_adapt_ch11``, ``xfail``). With ``h1`` written
-  as 0.5 and masked, it makes more errors than the DFE on every record with
-  100 or more DFE errors (``gain_adapt_h05_ch07`` to ``gain_adapt_h05_ch12``,
-  ``xfail``). The other channels' records hold fewer than 100 DFE errors and
-  have no test. The cause is the one above.
+  adaptation on, the MLSD makes as many errors as the DFE on ch10
+  (``gain_adapt_ch10``, 130 each) and more on ch11 and ch12
+  (``gain_adapt_ch11``, ``xfail``, and ``gain_adapt_ch12``, 392 against 391).
+  ``gain_adapt_ch09`` and ``gain_adapt_ch12`` passed with taps of 1/64 and
+  fail with taps of 1/256: the ch09 record now gives 93 DFE errors, fewer
+  than the 100 that the test needs, and ch12 misses by one error. With ``h1`` written as 0.5 and masked, the MLSD makes more errors than the
+  DFE on every record with 100 or more DFE errors (``gain_adapt_h05_ch07`` to
+  ``gain_adapt_h05_ch12``, ``xfail``). The other channels' records hold
+  fewer than 100 DFE errors and have no test. The cause is the one above.
 - MLSD gain on the receiver-ISI copy of the channels (partner at its main
   tap alone, records of 4,194,400 symbols with 1,843 to 2,314 DFE errors,
   ``make gain-rx-isi``, README, Bataan-EQ results). With ``h1`` adapted the
