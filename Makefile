@@ -297,7 +297,7 @@ adapt-sweep:
 	$(PYTHON) dv/eqmodel/adapt_target.py --sweep --jobs $(JOBS)
 
 adapt-study:
-	$(PYTHON) dv/eqmodel/adapt_study.py --write
+	$(PYTHON) dv/eqmodel/adapt_study.py --write --jobs $(JOBS)
 
 # MLSD gain on the receiver-ISI copy of the channels, on the model alone over
 # records of 2^22 symbols. It rewrites dv/tests/cases/eq/rx_isi_table.txt, from
