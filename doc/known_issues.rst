@@ -119,17 +119,17 @@ Missed targets:
   ``gain_adapt_h05_ch12``, ``xfail``). The other channels' records hold
   fewer than 100 DFE errors and have no test. The cause is the one above.
 - MLSD gain on the receiver-ISI copy of the channels (partner at its main
-  tap alone, records of 4,194,400 symbols with 1,843 to 2,314 DFE errors,
+  tap alone, records of 4,194,400 symbols with 1,958 to 2,846 DFE errors,
   ``make gain-rx-isi``, README, Bataan-EQ results). With ``h1`` adapted the
-  MLSD makes more errors than the DFE on all 12 channels (MLSD/DFE 1.001 on
-  ch05, ch10, ch11 and ch12, up to 1.100 on ch07). With ``h1`` held at 0.5
-  it makes more on ch01 to ch09 (1.086 to 1.436) and fewer on ch10 to ch12
-  (0.913 to 0.978), but never half of the DFE's errors, although every one
-  of these records has a DFE error ratio below 1e-3. The model test
+  MLSD makes more errors than the DFE on 11 of the 12 channels (MLSD/DFE
+  1.013 to 1.150) and fewer only on ch04 (0.996). With ``h1`` and ``c(+1)``
+  held at 0.5 it makes more on ch01 to ch09 (1.014 to 1.427) and fewer on
+  ch10 to ch12 (0.770 to 0.941), but never half of the DFE's errors, although
+  every one of these records has a DFE error ratio below 1e-3. The model test
   ``test_rx_isi_gain`` checks the table and is marked ``xfail``. The pulses
   of the channel set already include the channel generator's fixed receive
   FFE, which cancels the first two post-cursors, so the copy carries only
-  pre-cursor ISI. The adapted ``h1`` stays between -0.03 and -0.01, and a
+  pre-cursor ISI. The adapted ``h1`` stays between -0.07 and +0.01, and a
   held ``h1`` of 0.5 is made by the FFE, which colours the noise like the
   target, as on the stressed copy. A copy that also drops the generator's
   receive FFE would leave the post-cursors to Bataan-EQ, and that is a change
