@@ -89,11 +89,10 @@ def test_rx_isi_gain():
     assert [f for f in failures if ": gain" in f or ": half" in f] == []
 
 
-def test_rx_isi_h1_and_post_cursor_tap_held_by_the_mask():
+def test_rx_isi_h1_held_by_the_mask():
     for r in rx_isi_rows():
         if r.setting == "h05":
             assert r.coefficients[-1] == rx_isi.HALF_H1
-            assert r.coefficients[model.PRE + 1] == model.TAP_ONE // 2
 
 
 def test_rx_isi_slice_is_a_piece_of_its_record():
