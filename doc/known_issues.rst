@@ -119,12 +119,12 @@ Missed targets:
   ``gain_adapt_h05_ch12``, ``xfail``). The other channels' records hold
   fewer than 100 DFE errors and have no test. The cause is the one above.
 - MLSD gain on the receiver-ISI copy of the channels (partner at its main
-  tap alone, records of 4,194,400 symbols with 1,958 to 2,846 DFE errors,
+  tap alone, records of 4,194,400 symbols with 1,843 to 2,356 DFE errors,
   ``make gain-rx-isi``, README, Bataan-EQ results). With ``h1`` adapted the
   MLSD makes more errors than the DFE on 11 of the 12 channels (MLSD/DFE
-  1.013 to 1.150) and fewer only on ch04 (0.996). With ``h1`` and ``c(+1)``
-  held at 0.5 it makes more on ch01 to ch09 (1.014 to 1.427) and fewer on
-  ch10 to ch12 (0.770 to 0.941), but never half of the DFE's errors, although
+  1.013 to 1.150) and fewer only on ch04 (0.996). With ``h1`` held at 0.5
+  it makes more on ch01 to ch09 (1.086 to 1.434) and fewer on ch10 to ch12
+  (0.906 to 0.978), but never half of the DFE's errors, although
   every one of these records has a DFE error ratio below 1e-3. The model test
   ``test_rx_isi_gain`` checks the table and is marked ``xfail``. The pulses
   of the channel set already include the channel generator's fixed receive
