@@ -109,12 +109,14 @@ Missed targets:
   set with the partner at a weaker preset would be needed, and both change
   the plan.
 - MLSD gain with adaptation running. On the same stressed records with the
-  adaptation on, the MLSD makes as many errors as the DFE on ch10
-  (``gain_adapt_ch10``, 130 each) and more on ch11 and ch12
-  (``gain_adapt_ch11``, ``xfail``, and ``gain_adapt_ch12``, 392 against 391).
-  ``gain_adapt_ch09`` and ``gain_adapt_ch12`` passed with taps of 1/64 and
-  fail with taps of 1/256: the ch09 record now gives 93 DFE errors, fewer
-  than the 100 that the test needs, and ch12 misses by one error. With ``h1`` written as 0.5 and masked, the MLSD makes more errors than the
+  adaptation on, the MLSD makes as many errors as the DFE on ch11
+  (``gain_adapt_ch11``, 247 each) and more on ch10 and ch12
+  (``gain_adapt_ch10``, 131 against 129, and ``gain_adapt_ch12``, 397
+  against 391). ``gain_adapt_ch09``, ``gain_adapt_ch10`` and
+  ``gain_adapt_ch12`` passed with taps of 1/64 and the sign-sign update, and
+  fail with the present formats and update: the ch09 record now gives 98 DFE
+  errors, fewer than the 100 that the test needs, and ch10 and ch12 miss.
+  With ``h1`` written as 0.5 and masked, the MLSD makes more errors than the
   DFE on every record with 100 or more DFE errors (``gain_adapt_h05_ch07`` to
   ``gain_adapt_h05_ch12``, ``xfail``). The other channels' records hold
   fewer than 100 DFE errors and have no test. The cause is the one above.
