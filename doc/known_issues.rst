@@ -112,10 +112,11 @@ Missed targets:
   adaptation on, the MLSD makes as many errors as the DFE on ch11
   (``gain_adapt_ch11``, 247 each) and more on ch10 and ch12
   (``gain_adapt_ch10``, 131 against 129, and ``gain_adapt_ch12``, 397
-  against 391). ``gain_adapt_ch09``, ``gain_adapt_ch10`` and
-  ``gain_adapt_ch12`` passed with taps of 1/64 and the sign-sign update, and
-  fail with the present formats and update: the ch09 record now gives 98 DFE
-  errors, fewer than the 100 that the test needs, and ch10 and ch12 miss.
+  against 391). ``gain_adapt_ch09`` and ``gain_adapt_ch12`` passed with taps
+  of 1/64 and the sign-sign update, and ``gain_adapt_ch10`` with taps of
+  1/256 before the residual update of ``c(+1)``. All three fail now: the ch09
+  record gives 98 DFE errors, fewer than the 100 that the test needs, and
+  ch10 and ch12 miss.
   With ``h1`` written as 0.5 and masked, the MLSD makes more errors than the
   DFE on every record with 100 or more DFE errors (``gain_adapt_h05_ch07`` to
   ``gain_adapt_h05_ch12``, ``xfail``). The other channels' records hold
