@@ -163,4 +163,5 @@ Checks not yet run:
   alone at full scale many samples of the outer levels would clip.
 - The gain figures of the receiver-ISI copy come from the model alone. The
   RTL runs 400 words of each of its 24 records (``rx_isi_*``), which checks
-  agreement, not the gain.
+  agreement, not the gain. These tests had not yet run when the table was
+  made.
