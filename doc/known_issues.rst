@@ -78,11 +78,13 @@ Missed targets:
 
 - MLSD gain. On the 12 channels of the requirements no detector makes an
   error in 1,999,872 symbols, so the target applies to no channel. On the
-  noise-stressed copy of the channels the MLSD makes 1% to 33% more symbol
+  noise-stressed copy of the channels the MLSD makes 0.2% to 29% more symbol
   errors than the DFE on every record with 100 or more DFE errors, both with
   ``h1`` as solved and with ``h1`` written as 0.5 (README, Bataan-EQ
   results). The tests ``gain_ch10`` to ``gain_ch12`` and ``gain_h05_ch08`` to
-  ``gain_h05_ch12`` check the target and are marked ``xfail``. The channels
+  ``gain_h05_ch12`` check the target and are marked ``xfail``. The ch07
+  record with ``h1`` written as 0.5 has 102 DFE errors at the present
+  formats and no test yet. The channels
   carry almost no ISI after the partner's best preset, so a post-cursor in
   the target is made by the FFE and colours the noise like the target. A
   detector that whitens the noise (noise-predictive metrics) or a channel
@@ -90,21 +92,38 @@ Missed targets:
   the plan.
 - MLSD gain with adaptation running. On the same stressed records with the
   adaptation on, the MLSD makes as many errors as the DFE on ch11
-  (``gain_adapt_ch11``, 247 each) and more on ch10 and ch12 (131 against
-  129, 397 against 391). The ch09 record gives 98 DFE errors, fewer than the
-  100 that the target needs, so its test cannot judge the target.
-  ``gain_adapt_ch09`` and ``gain_adapt_ch12`` passed with taps of 1/64,
-  ``gain_adapt_ch10`` passed with taps of 1/256 before ``c(+1)`` took the
-  residual regressor, and all three fail now. The RTL
-  equals the model on all three records, and the records come from fixed
-  seeds, so they are not chosen again by their outcome. With ``h1`` written
-  as 0.5 and masked, the MLSD makes more errors than the DFE on every record
-  with 100 or more DFE errors (``gain_adapt_h05_ch07`` to
-  ``gain_adapt_h05_ch12``, ``xfail``). The other channels' records hold fewer
-  than 100 DFE errors and have no test. The cause is the one above.
+  (``gain_adapt_ch11``, 247 each) and more on ch10 and ch12
+  (``gain_adapt_ch10``, 131 against 129, and ``gain_adapt_ch12``, 397
+  against 391). ``gain_adapt_ch09`` and ``gain_adapt_ch12`` passed with taps
+  of 1/64 and the sign-sign update, and ``gain_adapt_ch10`` with taps of
+  1/256 before the residual update of ``c(+1)``. All three fail now: the ch09
+  record gives 98 DFE errors, fewer than the 100 that the test needs, and
+  ch10 and ch12 miss.
+  With ``h1`` written as 0.5 and masked, the MLSD makes more errors than the
+  DFE on every record with 100 or more DFE errors (``gain_adapt_h05_ch07`` to
+  ``gain_adapt_h05_ch12``, ``xfail``). The other channels' records hold
+  fewer than 100 DFE errors and have no test. The cause is the one above.
+- MLSD gain on the receiver-ISI copy of the channels (partner at its main
+  tap alone, records of 4,194,400 symbols with 1,843 to 2,356 DFE errors,
+  ``make gain-rx-isi``, README, Bataan-EQ results). With ``h1`` adapted the
+  MLSD makes more errors than the DFE on 11 of the 12 channels (MLSD/DFE
+  1.013 to 1.150) and fewer only on ch04 (0.996). With ``h1`` held at 0.5
+  it makes more on ch01 to ch09 (1.086 to 1.434) and fewer on ch10 to ch12
+  (0.906 to 0.978), but never half of the DFE's errors, although
+  every one of these records has a DFE error ratio below 1e-3. The model test
+  ``test_rx_isi_gain`` checks the table and is marked ``xfail``. The pulses
+  of the channel set already include the channel generator's fixed receive
+  FFE, which cancels the first two post-cursors, so the copy carries only
+  pre-cursor ISI. The adapted ``h1`` stays between -0.07 and +0.01, and a
+  held ``h1`` of 0.5 is made by the FFE, which colours the noise like the
+  target, as on the stressed copy. A copy that also drops the generator's
+  receive FFE would leave the post-cursors to Bataan-EQ, and that is a change
+  of the plan.
 - The rule of half the DFE's errors (``h1`` of 0.4 or more and a DFE error
   ratio of 1e-3 or less) is checked on the model's gain table, where only
-  the exact partial-response rows qualify and meet it. The 400-word RTL
+  the exact partial-response rows qualify and meet it, and on the table of
+  the receiver-ISI copy, where the 12 records with ``h1`` held at 0.5
+  qualify and miss it (above). The 400-word RTL
   records never qualify, because every one with 100 DFE errors has a ratio
   above 1e-3.
 
@@ -119,4 +138,12 @@ Checks not yet run:
   7,168 samples in a 1,024-word window), the estimate that software reads.
 - The noise-stressed channel copy and the exact partial-response rows are
   constructions of the reference model (``dv/eqmodel/channels.py``), not
-  channels of the requirements.
+  channels of the requirements. The receiver-ISI copy
+  (``dv/eqmodel/rx_isi.py``) is the plan's, but its ADC gain keeps five
+  noise standard deviations above the ISI peak. The raised noise has a
+  standard deviation of about 0.27 of the main cursor, so with the peak
+  alone at full scale many samples of the outer levels would clip.
+- The gain figures of the receiver-ISI copy come from the model alone. The
+  RTL runs 400 words of each of its 24 records (``rx_isi_*``), which checks
+  agreement, not the gain. These tests had not yet run when the table was
+  made.
