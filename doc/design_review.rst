@@ -354,3 +354,42 @@ way.
      - low
      - The specification names the next word's lanes 0 and 1, taken one word later as the FFE takes them.
      - ``adapt_phase_edge`` (a record whose lanes 0 and 1 alternate in sign from word to word, so the two choices differ), the unit test ``beq_adapt`` at phases 14 and 15
+
+Revision: the regressor of ``c(+1)``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sign-error LMS on ``x(k - 1)`` still missed the adaptation target on 6 of
+the 12 channels, and LMS on a saturated error value on 8, so ``c(+1)`` now
+adapts on the residual ``r = 8·x(k - 1) - L·a(k - 1)`` while ``h1`` adapts,
+and on ``x(k - 1)`` while ``h1`` is masked. The change was reviewed the same
+way, from the requirements, the plan and a note of the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - EQ-10
+     - ``h1`` held at a limit rather than by its mask bit stops taking its updates just as a masked ``h1`` does, but ``c(+1)`` stays on the residual. With a pulse of 16·[1, 0.75, 0.25, 0.08] codes, noise of 1.5 codes and an upper limit of 0.5 on ``h1``, ``c(+1)`` settles at -0.197 instead of -0.244 and the MSE is 3.8 dB above that of the plain regressor.
+     - high
+     - Not made. The proposed fix selects the plain sum also while ``h1`` sits at a limit and its update points beyond it. It changes the specification, the model and the adaptation unit, and is listed in the known issues.
+     - none yet
+   * - EQ-11
+     - The note of the change did not say which ``L`` forms ``r``. The ``L`` of word ``n`` and the integrator's ``L`` at the update edge can differ by up to 4 quarter LSBs in the fast gear, so a model written from the note could differ from the RTL.
+     - medium
+     - The specification states that ``r`` takes the ``L`` of the word's own set (Adaptation, Regressors), which the RTL forms ahead of the DFE port.
+     - every adaptation case (``adapt_ch01`` to ``adapt_ch12``, ``conv_ch01`` to ``conv_ch12``) compares each coefficient with the model at every edge
+   * - EQ-12
+     - The note's budget line formed ``r`` as "8x minus L or 3L by the sign of a(k-1)", which is wrong for three of the four amplitudes (a = -1, x = -16, L = 128 gives r = 0, not -256).
+     - low
+     - The specification gives the formula, and the RTL selects ``L`` or ``3L`` by the magnitude and adds or subtracts by the sign.
+     - the unit test ``beq_adapt`` and the adaptation cases
+   * - EQ-13
+     - On the first valid word after reset or after invalid words, lane 0's ``x(k - 1)`` is a zero sample while ``a(k - 1)`` is the held decision, so ``r`` is ``3L`` (384 at the reset ``L``) where the old regressor gave 0, a bias of one update in 16 phases after each gap.
+     - low
+     - Not made. The proposed fix leaves that lane out of the regressors that reach into ``k - 1``. The effect is listed in the known issues.
+     - none yet
