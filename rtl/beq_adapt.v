@@ -535,15 +535,6 @@ module beq_adapt #(
     end
   endfunction
 
-  // Whole part of c(+1)'s step on the 12 bits of the others, saturated.
-  function [BEQ_COEF_W+1:0] saturate(input [BEQ_RESID_GRAD_W-1:0] whole);
-    reg fits;
-    begin
-      fits = (&whole[BEQ_RESID_GRAD_W-1:BEQ_COEF_W+1]) | ~(|whole[BEQ_RESID_GRAD_W-1:BEQ_COEF_W+1]);
-      saturate = fits ? whole[BEQ_COEF_W+1:0] : {whole[BEQ_RESID_GRAD_W-1], {(BEQ_COEF_W + 1) {~whole[BEQ_RESID_GRAD_W-1]}}};
-    end
-  endfunction
-
   // COEFFICIENTS
   // The step is registered at n+10 and the integrator at n+11. At a commit
   // edge the new set is clamped to the limits that the edge loads. Those
@@ -574,7 +565,9 @@ module beq_adapt #(
         assign clamp_now[index] = 1'b0;
       end else begin : g_adapted
         localparam [0:0] IS_SIGNED = (index != COEF_L);
-        localparam integer WW = BEQ_COEF_W + 2;  // whole part of integrator plus step
+        // Whole part of integrator plus step. The residual step of c(+1) has
+        // up to 14 bits of whole part.
+        localparam integer WW = (index == COEF_C1) ? BEQ_RESID_GRAD_W - BEQ_TAP_GRAD_SHIFT : BEQ_COEF_W + 2;
         localparam integer DW = WW + 1;  // limit less that whole part
         localparam integer PAD = WW - BEQ_COEF_W;
         localparam integer SHIFT = (index == COEF_L || index == COEF_H1) ? 0 : BEQ_TAP_GRAD_SHIFT;
@@ -679,11 +672,14 @@ module beq_adapt #(
         wire [WW-1:0] plain_whole;
 
         if (GRAD_BITS > WW) begin : g_step_narrow
-          // A step of c(+1) whose whole part lies beyond 12 bits clamps at
-          // any limit, so it is saturated there, from flops, and the sum
-          // stays 12 bits wide.
-          assign step_whole  = saturate(step_top);
-          assign plain_whole = saturate(plain_top);
+          // The step of c(+1) is its sum shifted left by 18 - mu at least
+          // by 2 less than the sum's width, so its top bits repeat the sign.
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire [GRAD_BITS-1:0] top = step_top;
+          wire [GRAD_BITS-1:0] top_plain = plain_top;
+          /* verilator lint_on UNUSEDSIGNAL */
+          assign step_whole  = top[WW-1:0];
+          assign plain_whole = top_plain[WW-1:0];
         end else begin : g_step_wide
           /* verilator lint_off UNUSEDSIGNAL */
           wire [GRAD_BITS-1:0] unused_plain = plain_top;
