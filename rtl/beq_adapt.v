@@ -583,8 +583,6 @@ module beq_adapt #(
         reg [STEP_BITS-1:0] step_q;
         wire [BEQ_ADAPT_FRAC-1:0] step_low;  // fraction part of the step
         wire [GRAD_BITS-1:0] step_top;  // whole part of the step
-        wire [GRAD_BITS-1:0] plain_top;  // c(+1): whole part of the step on x(k-1)
-        wire take_plain;  // c(+1): h1 is held, the step on x(k-1) counts
 
         if (index == COEF_L) begin : g_level
           assign gradient = level_sum(current_dec, error_sign);
@@ -617,10 +615,8 @@ module beq_adapt #(
             plain_q          <= plain_now;
           end
 
-          assign step_low   = residual_q ? step_q[BEQ_ADAPT_FRAC-1:0] : plain_q[BEQ_ADAPT_FRAC-1:0];
-          assign step_top   = step_q[STEP_BITS-1:BEQ_ADAPT_FRAC];
-          assign plain_top  = plain_q[STEP_BITS-1:BEQ_ADAPT_FRAC];
-          assign take_plain = ~residual_whole_q;
+          assign step_low = residual_q ? step_q[BEQ_ADAPT_FRAC-1:0] : plain_q[BEQ_ADAPT_FRAC-1:0];
+          assign step_top = residual_whole_q ? step_q[STEP_BITS-1:BEQ_ADAPT_FRAC] : plain_q[STEP_BITS-1:BEQ_ADAPT_FRAC];
         end else begin : g_single
           // The bits above the step's own width repeat its sign.
           /* verilator lint_off UNUSEDSIGNAL */
@@ -634,10 +630,8 @@ module beq_adapt #(
             step_q <= step_now;
           end
 
-          assign step_low   = step_q[BEQ_ADAPT_FRAC-1:0];
-          assign step_top   = step_q[STEP_BITS-1:BEQ_ADAPT_FRAC];
-          assign plain_top  = step_q[STEP_BITS-1:BEQ_ADAPT_FRAC];
-          assign take_plain = 1'b0;
+          assign step_low = step_q[BEQ_ADAPT_FRAC-1:0];
+          assign step_top = step_q[STEP_BITS-1:BEQ_ADAPT_FRAC];
         end
 
         // update, edge n+11
@@ -669,23 +663,16 @@ module beq_adapt #(
         wire [SEGMENTS-1:0] integ_segment_carry = segment_carry_q & {SEGMENTS{~override_fraction_q}};
 
         wire [WW-1:0] step_whole;
-        wire [WW-1:0] plain_whole;
 
         if (GRAD_BITS > WW) begin : g_step_narrow
           // The step of c(+1) is its sum shifted left by 18 - mu at least
           // by 2 less than the sum's width, so its top bits repeat the sign.
           /* verilator lint_off UNUSEDSIGNAL */
           wire [GRAD_BITS-1:0] top = step_top;
-          wire [GRAD_BITS-1:0] top_plain = plain_top;
           /* verilator lint_on UNUSEDSIGNAL */
-          assign step_whole  = top[WW-1:0];
-          assign plain_whole = top_plain[WW-1:0];
+          assign step_whole = top[WW-1:0];
         end else begin : g_step_wide
-          /* verilator lint_off UNUSEDSIGNAL */
-          wire [GRAD_BITS-1:0] unused_plain = plain_top;
-          /* verilator lint_on UNUSEDSIGNAL */
-          assign step_whole  = {{(WW - GRAD_BITS) {step_top[GRAD_BITS-1]}}, step_top};
-          assign plain_whole = step_whole;
+          assign step_whole = {{(WW - GRAD_BITS) {step_top[GRAD_BITS-1]}}, step_top};
         end
 
         wire [BEQ_COEF_W-1:0] lower_field = limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W];
@@ -724,53 +711,15 @@ module beq_adapt #(
         // fraction into their carry chains. The carry then takes one gate to
         // each decision and one select to the sum.
         wire carry = chain[SEGMENTS];
-        wire [WW-1:0] whole_base;
+        (* keep *) wire [WW-1:0] whole_base = integ_whole + step_whole + {{(WW - 1) {1'b0}}, integ_whole_carry};
         (* keep *) wire [BEQ_COEF_W-1:0] whole_plus = whole_base[BEQ_COEF_W-1:0] + 1'b1;
         wire [BEQ_COEF_W-1:0] sum_whole = carry ? whole_plus : whole_base[BEQ_COEF_W-1:0];
         wire [BEQ_COEF_W-1:0] held_whole = integ_whole[BEQ_COEF_W-1:0] + {{(BEQ_COEF_W - 1) {1'b0}}, integ_whole_carry};
 
-        wire [DW-1:0] upper_less_step;
-        wire [DW-1:0] lower_less_step;
-        wire [DW-1:0] upper_next_less_step;
-        wire [DW-1:0] lower_next_less_step;
-
-        // c(+1) forms these for both of its steps, from flops, and the
-        // select follows them.
-        if (index == COEF_C1) begin : g_two_steps
-          (* keep *) wire [WW-1:0] base_residual = integ_whole + step_whole + {{(WW - 1) {1'b0}}, integ_whole_carry};
-          (* keep *) wire [WW-1:0] base_plain = integ_whole + plain_whole + {{(WW - 1) {1'b0}}, integ_whole_carry};
-          (* keep *) wire [4*DW-1:0] less_residual = {
-            {upper[WW-1], upper} - {step_whole[WW-1], step_whole},
-            {lower[WW-1], lower} - {step_whole[WW-1], step_whole},
-            {upper_next[WW-1], upper_next} - {step_whole[WW-1], step_whole},
-            {lower_next[WW-1], lower_next} - {step_whole[WW-1], step_whole}
-          };
-          (* keep *) wire [4*DW-1:0] less_plain = {
-            {upper[WW-1], upper} - {plain_whole[WW-1], plain_whole},
-            {lower[WW-1], lower} - {plain_whole[WW-1], plain_whole},
-            {upper_next[WW-1], upper_next} - {plain_whole[WW-1], plain_whole},
-            {lower_next[WW-1], lower_next} - {plain_whole[WW-1], plain_whole}
-          };
-          wire [4*DW-1:0] less = take_plain ? less_plain : less_residual;
-
-          assign whole_base = take_plain ? base_plain : base_residual;
-          assign {upper_less_step, lower_less_step, upper_next_less_step, lower_next_less_step} = less;
-        end else begin : g_one_step
-          /* verilator lint_off UNUSEDSIGNAL */
-          wire unused_take = take_plain;  // always 0 here
-          wire [WW-1:0] unused_plain_whole = plain_whole;  // the same as the step
-          /* verilator lint_on UNUSEDSIGNAL */
-          (* keep *) wire [WW-1:0] base = integ_whole + step_whole + {{(WW - 1) {1'b0}}, integ_whole_carry};
-          (* keep *) wire [4*DW-1:0] less = {
-            {upper[WW-1], upper} - {step_whole[WW-1], step_whole},
-            {lower[WW-1], lower} - {step_whole[WW-1], step_whole},
-            {upper_next[WW-1], upper_next} - {step_whole[WW-1], step_whole},
-            {lower_next[WW-1], lower_next} - {step_whole[WW-1], step_whole}
-          };
-
-          assign whole_base = base;
-          assign {upper_less_step, lower_less_step, upper_next_less_step, lower_next_less_step} = less;
-        end
+        (* keep *) wire [DW-1:0] upper_less_step = {upper[WW-1], upper} - {step_whole[WW-1], step_whole};
+        (* keep *) wire [DW-1:0] lower_less_step = {lower[WW-1], lower} - {step_whole[WW-1], step_whole};
+        (* keep *) wire [DW-1:0] upper_next_less_step = {upper_next[WW-1], upper_next} - {step_whole[WW-1], step_whole};
+        (* keep *) wire [DW-1:0] lower_next_less_step = {lower_next[WW-1], lower_next} - {step_whole[WW-1], step_whole};
 
         wire [DW-1:0] integ_room = {integ_whole[WW-1], integ_whole} + {{(DW - 1) {1'b0}}, integ_whole_carry};
         wire [DW-1:0] room_upper = upper_less_step - integ_room;
