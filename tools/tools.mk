@@ -71,37 +71,42 @@ PNR_REPORTS  = $(PNR_DIR)/reports/$(PNR_STAGE)
 PNR_LOGS     = $(PNR_DIR)/logs/$(PNR_STAGE)
 PNR_ROUTED   = $(PNR_DIR)/results/$(PNR_STAGE)/6_final.v
 
-# $(1): flow target
+# $(1): flow target. Another block gives $(2): configuration, $(3): work
+# folder and $(4): netlist; Bataan-LT's are the defaults.
 define pnr_flow
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
-	  WORK_HOME=$(CURDIR)/$(PNR_DIR) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST) NUM_CORES=$(PNR_CORES) $(1)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(or $(2),pnr/config.mk) \
+	  WORK_HOME=$(CURDIR)/$(or $(3),$(PNR_DIR)) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(or $(4),$(PNR_NETLIST)) NUM_CORES=$(PNR_CORES) $(1)
 endef
 
 # Constraint lines that name nothing only warn in the flow, so they fail here.
+# $(1): the flow's log folder, Bataan-LT's by default
 define pnr_sdc_check
-	@! grep -h "STA-0366\|STA-0471\|SDC-002" $(PNR_LOGS)/2_1_floorplan.log || { echo "constraints name missing objects"; exit 1; }
+	@! grep -h "STA-0366\|STA-0471\|SDC-002" $(or $(1),$(PNR_LOGS))/2_1_floorplan.log || { echo "constraints name missing objects"; exit 1; }
 endef
 
-# Equivalence of a netlist with the RTL of the default build, with the
-# library clock gate in place of the latch model as in synthesis. eqcheck
-# refuses inputs in its working folder and paths through links, so they are
-# copied one folder below it. With two clocks the control rule is off.
+# Equivalence of a netlist with the RTL of the build it was synthesized from,
+# with the library clock gate in place of the latch model as in synthesis.
+# eqcheck refuses inputs in its working folder and paths through links, so
+# they are copied one folder below it. Bataan-LT's job names two clocks, so
+# its control rule is off; Bataan-EQ has one clock and keeps it.
 comma := ,
 empty :=
 space := $(empty) $(empty)
 EQ_LIBERTY = $(subst $(space),$(comma)$(space),$(foreach lib,$(SYNTH_LIBS),'$(lib)'))
 
-# $(1): netlist, $(2): folder
+# $(1): netlist, $(2): folder. Another block gives $(3): top, $(4): its RTL
+# list without nested lists, $(5): parameter settings, $(6): the stages
+# folder of its synthesis and $(7): the job; Bataan-LT's are the defaults.
 define eq_run
 	rm -rf $(2)
 	mkdir -p $(2)/in
-	sed 's#^rtl/blt_clock_gate.v$$#$(SYNTH_GATE)#' rtl/blt_rtl.f > $(2)/ref.f
-	$(GATESYN) ref --top blt_top $(addprefix --lib ,$(SYNTH_LIBS)) -o $(2)/in/ref.v \
+	sed 's#^rtl/blt_clock_gate.v$$#$(SYNTH_GATE)#' $(or $(4),rtl/blt_rtl.f) > $(2)/ref.f
+	$(GATESYN) ref --top $(or $(3),blt_top) $(addprefix -G ,$(5)) $(addprefix --lib ,$(SYNTH_LIBS)) -o $(2)/in/ref.v \
 	  --findings $(2)/ref.found -f $(2)/ref.f > $(2)/ref.log 2>&1 || { cat $(2)/ref.log; exit 1; }
 	cp $(1) $(2)/in/net.v
-	cp -r $(SYNTH_DIR)/blt_top.stages $(2)/in/stages
-	sed "s|@LIBERTY@|$(EQ_LIBERTY)|" tools/eq_job.yaml > $(2)/job.yaml
+	cp -r $(or $(6),$(SYNTH_DIR)/blt_top.stages) $(2)/in/stages
+	sed "s|@LIBERTY@|$(EQ_LIBERTY)|" $(or $(7),tools/eq_job.yaml) > $(2)/job.yaml
 	cd $(2) && { start=$$(date +%s); $(EQCHECK) --config job.yaml > eq.log 2>&1; status=$$?; \
 	  grep "Verdict" eq.log; echo "equivalence wall $$(( $$(date +%s) - start )) s"; \
 	  [ $$status -eq 0 ] || { tail -n 20 eq.log; echo "equivalence check exit $$status"; exit 1; }; }
