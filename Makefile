@@ -182,7 +182,7 @@ pnr-flow: synth-top
 	$(pnr_sdc_check)
 
 pnr-report:
-	$(PYTHON) pnr/report.py $(PNR_REPORTS) $(PNR_LOGS)
+	$(PYTHON) pnr/report.py $(PNR_REPORTS) $(PNR_LOGS) rx_clk tx_clk
 
 pnr-eq:
 	$(call eq_run,$(PNR_ROUTED),$(PNR_DIR)/eq)

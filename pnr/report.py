@@ -5,7 +5,6 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CLOCKS = ("rx_clk", "tx_clk")
 CHECKS = ("setup", "hold")
 SIDES = ("inputs", "outputs")
 
@@ -21,10 +20,11 @@ def read(path):
     return path.read_text()
 
 
-def signoff_figures(text):
+def signoff_figures(text, clocks):
     figures = {}
     slacks = {}
     port_holds = {}
+    latencies = {}
     for number, line in enumerate(text.splitlines(), 1):
         words = line.split()
         if not words:
@@ -39,6 +39,11 @@ def signoff_figures(text):
                 port_holds[tuple(words[1:4])] = float(words[4])
             except ValueError:
                 fail("no port hold slack for %s on line %d" % (" ".join(words[1:4]), number))
+        elif words[0] == "latency" and len(words) == 5:
+            try:
+                latencies[tuple(words[1:3])] = (float(words[3]), float(words[4]))
+            except ValueError:
+                fail("no clock latency for %s on line %d" % (" ".join(words[1:3]), number))
         elif words[0] in ("cells", "hold_buffers", "area_um2", "core_um2", "utilization_pct", "unrouted_nets") and len(words) == 2:
             try:
                 figures[words[0]] = float(words[1])
@@ -50,14 +55,16 @@ def signoff_figures(text):
         if name not in figures:
             fail("no %s in the sign-off report" % name)
     for corner in CORNERS:
-        for clock in CLOCKS:
+        for clock in clocks:
             for check in CHECKS:
                 if (corner, clock, check) not in slacks:
                     fail("no %s slack for %s at %s" % (check, clock, corner))
             for side in SIDES:
                 if (corner, clock, side) not in port_holds:
                     fail("no port hold slack for the %s of %s at %s" % (side, clock, corner))
-    return figures, slacks, port_holds
+            if (corner, clock) not in latencies:
+                fail("no clock latency for %s at %s" % (clock, corner))
+    return figures, slacks, port_holds, latencies
 
 
 # The router's DRC report lists one entry per violation, and its log ends with
@@ -73,12 +80,13 @@ def router_violations(drc_text, log_text):
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: report.py REPORTS_DIR LOGS_DIR")
+    if len(sys.argv) < 4:
+        fail("usage: report.py REPORTS_DIR LOGS_DIR CLOCK...")
     reports = Path(sys.argv[1])
     logs = Path(sys.argv[2])
+    clocks = sys.argv[3:]
 
-    figures, slacks, port_holds = signoff_figures(read(reports / "6_signoff.rpt"))
+    figures, slacks, port_holds, latencies = signoff_figures(read(reports / "6_signoff.rpt"), clocks)
     violations = router_violations(read(reports / "5_route_drc.rpt"), read(logs / "5_2_route.log"))
 
     print("cells            %d" % figures["cells"])
@@ -87,13 +95,18 @@ def main():
     print("utilization      %.1f%%" % figures["utilization_pct"])
     print("corner  clock    setup ps   hold ps")
     for corner in CORNERS:
-        for clock in CLOCKS:
+        for clock in clocks:
             print("%-7s %-8s %8.1f  %8.1f" % (corner, clock, slacks[(corner, clock, "setup")],
                                              slacks[(corner, clock, "hold")]))
+    print("clock latency at the registers, ps")
+    print("corner  clock    earliest  latest")
+    for corner in CORNERS:
+        for clock in clocks:
+            print("%-7s %-8s %8.1f  %6.1f" % ((corner, clock) + latencies[(corner, clock)]))
     print("port hold at each corner's own budget, ps")
     print("corner  clock    inputs   outputs")
     for corner in CORNERS:
-        for clock in CLOCKS:
+        for clock in clocks:
             print("%-7s %-8s %7.1f  %8.1f" % (corner, clock, port_holds[(corner, clock, "inputs")],
                                             port_holds[(corner, clock, "outputs")]))
     print("DRC violations   %d" % violations)

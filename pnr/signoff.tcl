@@ -45,24 +45,43 @@ foreach corner [sta::corners] {
   }
 }
 
+# CLOCK LATENCY
+# Earliest and latest arrival of each clock at the register clock pins, which
+# the port budget of each block takes as the far side's tree.
+foreach corner [sta::corners] {
+  set corner_name [$corner name]
+  foreach clock [all_clocks] {
+    set clock_name [get_name $clock]
+    sta::redirect_string_begin
+    report_clock_latency -clock $clock -corner $corner_name -digits 1
+    set latency_text [sta::redirect_string_end]
+    if {[regexp {\n\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\n} $latency_text -> earliest latest]} {
+      puts $signoff_file "latency $corner_name $clock_name $earliest $latest"
+    } else {
+      puts $signoff_file "latency $corner_name $clock_name none none"
+    }
+  }
+}
+
 # PORT HOLD AT EACH CORNER'S OWN BUDGET
 # One constraint file serves both corners, so it gives the inputs their
 # slow-corner minimum delay and the outputs their fast-corner one, each of
-# which flatters the other corner (syn/blt_top.sdc, "PORT BUDGET"). The ports
+# which flatters the other corner (the block's SDC, "PORT BUDGET"). The ports
 # are timed here again with the minimum delays of each corner, read from
-# the constraint file's own figures. Clock and port commands are stubs there.
-set sdc_file [file join [file dirname [file normalize [info script]]] .. syn blt_top.sdc]
+# the constraint file's own figures, from the flow's copy of it. Clock and
+# port commands are stubs there. Clock DOMAIN_clk has its ports and delays in
+# the variables DOMAIN_*.
 set budget [interp create]
 foreach command {create_clock set_false_path set_max_delay set_input_delay
                  set_output_delay get_ports get_clocks all_registers} {
   interp alias $budget $command {} concat
 }
-$budget eval [list source $sdc_file]
-proc blt_budget_value {budget name} {
+$budget eval [list source $::env(RESULTS_DIR)/1_2_yosys.sdc]
+proc budget_value {budget name} {
   return [$budget eval [list set $name]]
 }
 
-proc blt_worst_hold {corner_name args} {
+proc worst_hold {corner_name args} {
   set paths [find_timing_paths -path_delay min -corner $corner_name {*}$args \
     -sort_by_slack -group_path_count 1 -endpoint_path_count 1]
   if {[llength $paths] == 0} {
@@ -79,38 +98,44 @@ proc blt_worst_hold {corner_name args} {
 }
 
 # Inputs with the asynchronous and static inputs, which take the same budget.
-proc blt_port_inputs {budget domain} {
-  return [get_ports [concat [blt_budget_value $budget ${domain}_input_ports] \
-    [blt_budget_value $budget ${domain}_async_ports]]]
+proc port_inputs {budget domain} {
+  return [get_ports [concat [budget_value $budget ${domain}_input_ports] \
+    [budget_value $budget ${domain}_async_ports]]]
 }
 
-proc blt_port_outputs {budget domain} {
-  return [get_ports [blt_budget_value $budget ${domain}_output_ports]]
+proc port_outputs {budget domain} {
+  return [get_ports [budget_value $budget ${domain}_output_ports]]
 }
 
-proc blt_set_port_min_delays {budget domain in_min out_min} {
+proc set_port_min_delays {budget domain in_min out_min} {
   set clock [get_clocks ${domain}_clk]
-  set_input_delay -clock $clock -min $in_min [blt_port_inputs $budget $domain]
-  set_output_delay -clock $clock -min $out_min [blt_port_outputs $budget $domain]
+  set_input_delay -clock $clock -min $in_min [port_inputs $budget $domain]
+  set_output_delay -clock $clock -min $out_min [port_outputs $budget $domain]
+}
+
+set domains {}
+foreach clock [all_clocks] {
+  regsub {_clk$} [get_name $clock] {} domain
+  lappend domains $domain
 }
 
 foreach {corner_name speed} {WC slow BC fast} {
-  foreach domain {rx tx} {
-    blt_set_port_min_delays $budget $domain [blt_budget_value $budget ${domain}_in_min_${speed}] \
-      [blt_budget_value $budget ${domain}_out_min_${speed}]
+  foreach domain $domains {
+    set_port_min_delays $budget $domain [budget_value $budget ${domain}_in_min_${speed}] \
+      [budget_value $budget ${domain}_out_min_${speed}]
   }
-  foreach domain {rx tx} {
-    set inputs [blt_port_inputs $budget $domain]
-    set outputs [blt_port_outputs $budget $domain]
-    puts $signoff_file "port_hold $corner_name ${domain}_clk inputs [blt_worst_hold $corner_name -from $inputs]"
-    puts $signoff_file "port_hold $corner_name ${domain}_clk outputs [blt_worst_hold $corner_name -to $outputs]"
+  foreach domain $domains {
+    set inputs [port_inputs $budget $domain]
+    set outputs [port_outputs $budget $domain]
+    puts $signoff_file "port_hold $corner_name ${domain}_clk inputs [worst_hold $corner_name -from $inputs]"
+    puts $signoff_file "port_hold $corner_name ${domain}_clk outputs [worst_hold $corner_name -to $outputs]"
   }
 }
 
 # Back to the minimum delays of the constraint file.
-foreach domain {rx tx} {
-  blt_set_port_min_delays $budget $domain [blt_budget_value $budget ${domain}_in_min] \
-    [blt_budget_value $budget ${domain}_out_min]
+foreach domain $domains {
+  set_port_min_delays $budget $domain [budget_value $budget ${domain}_in_min] \
+    [budget_value $budget ${domain}_out_min]
 }
 interp delete $budget
 
