@@ -351,3 +351,60 @@ synth-beq:
 	@awk '$$(NF-1) < 0 {print FILENAME ": " $$0; bad = 1} END {exit bad}' \
 	  $(BEQ_SYNTH_DIR)/beq_top.paths $(addprefix $(BEQ_SYNTH_DIR)/units/,$(addsuffix .paths,$(BEQ_SYNTH_UNITS))) \
 	  || { echo "negative slack at the receive clock"; exit 1; }
+
+# BATAAN-EQ PLACE AND ROUTE (outside CI)
+# The 16-lane build is laid out whole under the same flow as Bataan-LT.
+# Synthesis reads the layout constraints with the reset pins cut, because
+# resets are unbuffered until placement.
+BEQ_PNR_DIR     = $(BUILD)/beq_pnr
+BEQ_PNR_LIST    = rtl/beq_lanes16.f
+BEQ_PNR_SYNTH   = $(BEQ_PNR_DIR)/synth
+BEQ_PNR_NETLIST = $(BEQ_PNR_SYNTH)/beq_top.v
+BEQ_PNR_STAGE   = asap7/beq_top/base
+BEQ_PNR_REPORTS = $(BEQ_PNR_DIR)/reports/$(BEQ_PNR_STAGE)
+BEQ_PNR_LOGS    = $(BEQ_PNR_DIR)/logs/$(BEQ_PNR_STAGE)
+BEQ_PNR_ROUTED  = $(BEQ_PNR_DIR)/results/$(BEQ_PNR_STAGE)/6_final.v
+BEQ_GATE_DIR    = $(BEQ_PNR_DIR)/gate
+
+.PHONY: pnr-beq pnr-beq-synth pnr-beq-flow pnr-beq-report pnr-beq-eq pnr-beq-gate
+
+pnr: pnr-beq
+
+pnr-beq: pnr-beq-flow pnr-beq-report pnr-beq-eq pnr-beq-gate
+
+pnr-beq-synth:
+	@mkdir -p $(BEQ_PNR_SYNTH)
+	{ cat syn/beq_top.sdc; echo "set_false_path -to [all_registers -async_pins]"; } > $(BEQ_PNR_SYNTH)/prelayout.sdc
+	$(call synth_run,beq_top,$(BEQ_PNR_LIST),$(BEQ_PNR_SYNTH)/prelayout.sdc,$(BEQ_PNR_SYNTH))
+
+pnr-beq-flow: pnr-beq-synth
+	rm -rf $(addprefix $(BEQ_PNR_DIR)/,logs objects reports results)
+	@start=$$(date +%s); \
+	  $(call pnr_flow,finish,pnr/beq_config.mk,$(BEQ_PNR_DIR),$(BEQ_PNR_NETLIST)) > $(BEQ_PNR_DIR)/flow.log 2>&1 \
+	    || { tail -n 40 $(BEQ_PNR_DIR)/flow.log; exit 1; }; \
+	  echo "layout wall $$(( $$(date +%s) - start )) s"
+	$(call pnr_sdc_check,$(BEQ_PNR_LOGS))
+
+pnr-beq-report:
+	$(PYTHON) pnr/report.py $(BEQ_PNR_REPORTS) $(BEQ_PNR_LOGS) rx_clk
+
+# The reference is the flat RTL list with the build's parameters.
+BEQ_PNR_RTL        = $(shell sed -n 's/^-f //p' $(BEQ_PNR_LIST))
+BEQ_PNR_PARAMETERS = $(shell sed -n 's/^-G//p' $(BEQ_PNR_LIST))
+
+pnr-beq-eq:
+	$(call eq_run,$(BEQ_PNR_ROUTED),$(BEQ_PNR_DIR)/eq,beq_top,$(BEQ_PNR_RTL),$(BEQ_PNR_PARAMETERS),$(BEQ_PNR_SYNTH)/beq_top.stages,tools/beq_eq_job.yaml)
+
+# The synthesized netlist under one 16-lane agreement case, and both
+# netlists under the unknown-start reset test. The netlist top is renamed so
+# that the wrapper can take the RTL top's name.
+BEQ_GATE_AGREE = --seed 338 -GLANES=16 +TEST=agree_ch09 +CASE=ch09_agree_l16 +CASES=$(abspath $(BEQ)/cases)
+
+pnr-beq-gate: beq-cases
+	@mkdir -p $(BEQ_GATE_DIR)
+	sed -E 's/^module beq_top ?\(/module beq_top_netlist (/' $(BEQ_PNR_NETLIST) > $(BEQ_GATE_DIR)/synth.v
+	sed -E 's/^module beq_top ?\(/module beq_top_netlist (/' $(BEQ_PNR_ROUTED) > $(BEQ_GATE_DIR)/routed.v
+	grep -q "^module beq_top_netlist" $(BEQ_GATE_DIR)/synth.v && grep -q "^module beq_top_netlist" $(BEQ_GATE_DIR)/routed.v
+	$(call gate_sim,dv/gate/beq_tb_gate.f,$(BEQ_GATE_DIR)/synth.v,beq_tb,$(BEQ_GATE_DIR)/agree_synth.log,$(BEQ_GATE_AGREE))
+	$(call gate_sim,dv/gate/beq_tb_xreset.f,$(BEQ_GATE_DIR)/synth.v,beq_tb_xreset,$(BEQ_GATE_DIR)/xreset_synth.log,--seed 1)
+	$(call gate_sim,dv/gate/beq_tb_xreset.f,$(BEQ_GATE_DIR)/routed.v,beq_tb_xreset,$(BEQ_GATE_DIR)/xreset_routed.log,--seed 1)
