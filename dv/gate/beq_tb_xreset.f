@@ -1,0 +1,1 @@
+dv/gate/beq_tb_xreset.sv
