@@ -88,8 +88,11 @@ endef
 # Equivalence of a netlist with the RTL of the build it was synthesized from,
 # with the library clock gate in place of the latch model as in synthesis.
 # eqcheck refuses inputs in its working folder and paths through links, so
-# they are copied one folder below it. Bataan-LT's job names two clocks, so
-# its control rule is off; Bataan-EQ has one clock and keeps it.
+# they are copied one folder below it. Both jobs turn the control rule off:
+# Bataan-LT's names two clocks, and in Bataan-EQ's the rule finds no partner
+# in the reference for the reset synchronizer's output flop and gives no
+# answer. Bataan-EQ's job also names the reset, without which the search
+# finds no relation between the registers.
 comma := ,
 empty :=
 space := $(empty) $(empty)
