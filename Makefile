@@ -395,9 +395,9 @@ BEQ_PNR_PARAMETERS = $(shell sed -n 's/^-G//p' $(BEQ_PNR_LIST))
 pnr-beq-eq:
 	$(call eq_run,$(BEQ_PNR_ROUTED),$(BEQ_PNR_DIR)/eq,beq_top,$(BEQ_PNR_RTL),$(BEQ_PNR_PARAMETERS),$(BEQ_PNR_SYNTH)/beq_top.stages,tools/beq_eq_job.yaml)
 
-# The synthesized netlist under one 16-lane agreement case, and both
-# netlists under the unknown-start reset test. The netlist top is renamed so
-# that the wrapper can take the RTL top's name.
+# Both netlists under one 16-lane agreement case and the unknown-start reset
+# test. The netlist top is renamed so that the wrapper can take the RTL top's
+# name.
 BEQ_GATE_AGREE = --seed 338 -GLANES=16 +TEST=agree_ch09 +CASE=ch09_agree_l16 +CASES=$(abspath $(BEQ)/cases)
 
 pnr-beq-gate: beq-cases
@@ -406,5 +406,6 @@ pnr-beq-gate: beq-cases
 	sed -E 's/^module beq_top ?\(/module beq_top_netlist (/' $(BEQ_PNR_ROUTED) > $(BEQ_GATE_DIR)/routed.v
 	grep -q "^module beq_top_netlist" $(BEQ_GATE_DIR)/synth.v && grep -q "^module beq_top_netlist" $(BEQ_GATE_DIR)/routed.v
 	$(call gate_sim,dv/gate/beq_tb_gate.f,$(BEQ_GATE_DIR)/synth.v,beq_tb,$(BEQ_GATE_DIR)/agree_synth.log,$(BEQ_GATE_AGREE))
+	$(call gate_sim,dv/gate/beq_tb_gate.f,$(BEQ_GATE_DIR)/routed.v,beq_tb,$(BEQ_GATE_DIR)/agree_routed.log,$(BEQ_GATE_AGREE))
 	$(call gate_sim,dv/gate/beq_tb_xreset.f,$(BEQ_GATE_DIR)/synth.v,beq_tb_xreset,$(BEQ_GATE_DIR)/xreset_synth.log,--seed 1)
 	$(call gate_sim,dv/gate/beq_tb_xreset.f,$(BEQ_GATE_DIR)/routed.v,beq_tb_xreset,$(BEQ_GATE_DIR)/xreset_routed.log,--seed 1)
