@@ -78,6 +78,71 @@ datapath as 112 zero samples, so the FFE of the neighbouring valid words sees
 zeros in its place. The contents of a port while its valid is low are not
 specified.
 
+Port timing
+-----------
+
+Every port is timed against ``rx_clk``. The reset and ``test_en`` carry the
+input delays too, although their paths are cut (the reset is asynchronous,
+the test enable is static). Times are in ps after the rising edge of the
+clock at the block's clock pin.
+
+The flops on the far side of every port are clocked from the same source as
+the block, through a clock tree of the same kind as the block's own, so they
+see the edge later than the clock pin by the tree's insertion delay. That
+delay is longer at the slow corner than at the fast one, so the budget is
+given for each corner. The integrator must meet, at each corner:
+
+==================================================  ==========  ==========
+outside the block, for every port                   fast (BC)   slow (WC)
+==================================================  ==========  ==========
+clock latency of the flop at the far side           150 to 200  265 to 325
+clock-to-Q of a launching flop, at least            30          65
+hold time of a capturing flop, at most              15          30
+wire between that flop and the port, at least       0           0
+logic and wire after its clock edge, with its       632         632
+clock-to-Q or its setup, at most
+==================================================  ==========  ==========
+
+The latencies are those of the block's own tree with some room. The 16-lane
+build has about 18,600 registers, five times as many as Bataan-LT, and its
+tree is correspondingly deeper: in ``make pnr`` its registers see ``rx_clk``
+161 to 188 ps after the pin at the fast corner and 279 to 313 ps at the slow
+one. The clock-to-Q and hold figures are those of Bataan-LT's budget, and
+the 632 ps are 30% of the period, the share that each side of a port has in
+both blocks.
+
+From these the block takes the port delays below. An input delay is the time
+at which the input changes (minimum) or has settled (maximum). A minimum
+output delay of ``-d`` means that the output must not change before ``d``
+after the edge, which the block guarantees. A maximum output delay ``d``
+means that the output must be valid ``d`` before the next edge.
+
+================================  ==============
+port delay                        value
+================================  ==============
+input, minimum, fast / slow       180 / 330
+input, maximum                    957.4
+output, minimum, fast / slow      -215 / -355
+output, maximum                   482.4
+================================  ==============
+
+An input changes no earlier than the least latency, clock-to-Q and wire of
+its corner, and settles no later than the greatest latency of either corner
+plus the share. An output must hold past the greatest latency of its corner
+plus the hold time, and must be valid the share before the least latency of
+either corner. The maximum delays therefore hold at both corners.
+
+One constraint file (``syn/beq_top.sdc``) serves both corners, and a minimum
+delay has a value for each. The file gives the inputs their slow-corner value
+and the outputs their fast-corner one, because the smaller value at both
+corners would have hold repair buffer nearly every port for cases that a tree
+of the same kind does not produce. Each flatters the other corner, so
+sign-off in ``make pnr`` times the ports again at each corner with that
+corner's own minimum delays and fails on any negative hold slack there.
+
+The budget belongs to the 16-lane build, the one that is laid out. A wider
+build has a larger tree, and its budget must be taken from its own layout.
+
 Coefficient set
 ---------------
 
