@@ -47,10 +47,26 @@ endtask
 
 // Expected limit word of coefficient index c at reset, from the register table.
 function automatic logic [31:0] limit_reset(int c);
-  if (c == BEQ_COEF_L) return 32'h0000_FF00;
-  if (c == BEQ_COEF_H1) return 32'h0000_7F80;
+  if (c == BEQ_COEF_L) return 32'h03FF_0000;
+  if (c == BEQ_COEF_H1) return 32'h007F_0080;
   if (c == BEQ_FFE_PRE || c >= TAPS) return 32'h0;
-  return 32'h0000_7F80;
+  return 32'h01FF_0200;
+endfunction
+
+// Bits of a LIMIT word that hold the two limits of coefficient index c.
+function automatic logic [31:0] limit_fields(int c);
+  if (c == BEQ_COEF_H1) return 32'h00FF_00FF;
+  if (c == BEQ_FFE_PRE || (c >= TAPS && c < BEQ_MAX_TAPS)) return 32'h0;
+  return 32'h03FF_03FF;
+endfunction
+
+// Reset coefficient set: main tap 1.0, L 32 y LSBs, h1 0.
+localparam int MAIN_RESET = 256;
+localparam logic [31:0] GEAR_RESET = 32'h1800_00A6;  // MU_FAST 6, MU_SLOW 10, FAST_SETS 6144
+localparam int LEVEL_RESET = 128;
+
+function automatic int tap_reset(int t);
+  return (t == BEQ_FFE_PRE) ? MAIN_RESET : 0;
 endfunction
 
 // Bits of ADAPT_MASK and LIMIT_FLAGS that the build has: every adapted
@@ -70,15 +86,15 @@ task automatic expect_reset_registers();
   u_apb.expect_read(BEQ_REG_DROP_COUNT, 32'h0);
   u_apb.expect_read(BEQ_REG_COMMIT, 32'h0);
   u_apb.expect_read(BEQ_REG_ADAPT_CTRL, 32'h0);
-  u_apb.expect_read(BEQ_REG_ADAPT_GEAR, 32'h0800_0084);
+  u_apb.expect_read(BEQ_REG_ADAPT_GEAR, GEAR_RESET);
   u_apb.expect_read(BEQ_REG_ADAPT_MASK, 32'h0);
   u_apb.expect_read(BEQ_REG_ADAPT_STATUS, 32'h0);
   u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
   u_apb.expect_read(BEQ_REG_SETTLE_CTRL, 32'd64);
   u_apb.expect_read(BEQ_REG_MON_CTRL, 32'h0000_AA00);
   for (int t = 0; t <= BEQ_MAX_TAPS - 1; t++)
-    u_apb.expect_read(tap_address(t), (t == BEQ_FFE_PRE && t < TAPS) ? 32'd64 : 32'd0);
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+    u_apb.expect_read(tap_address(t), (t == BEQ_FFE_PRE && t < TAPS) ? 32'(MAIN_RESET) : 32'd0);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(LEVEL_RESET));
   u_apb.expect_read(BEQ_REG_H1, 32'd0);
   u_apb.expect_read(BEQ_REG_IRQ_STATUS, 32'h0);
   u_apb.expect_read(BEQ_REG_IRQ_ENABLE, 32'h0);
@@ -104,9 +120,26 @@ function automatic int case_reads(logic [11:0] address);
   return count;
 endfunction
 
+// Edge of the first LIMIT write of the loaded case, -1 without one.
+function automatic int case_first_limit_write();
+  foreach (u_case.apb_edge[i])
+    if (u_case.apb_write[i] && u_case.apb_addr[i] >= BEQ_REG_LIMIT0 && u_case.apb_addr[i] < BEQ_REG_LIMIT0 + 12'(4 * BEQ_COEFS))
+      return u_case.apb_edge[i];
+  return -1;
+endfunction
+
+// Edge of the first access of one kind to an address after an edge, -1 without one.
+function automatic int case_access_after(logic [11:0] address, bit write, int after);
+  if (after < 0) return -1;
+  foreach (u_case.apb_edge[i])
+    if (u_case.apb_edge[i] > after && u_case.apb_write[i] == write && u_case.apb_addr[i] == address)
+      return u_case.apb_edge[i];
+  return -1;
+endfunction
+
 function automatic bit case_starts_from_reset_set();
-  for (int t = 0; t < TAPS; t++) if (u_case.set_tap(0, t) != ((t == BEQ_FFE_PRE) ? 64 : 0)) return 0;
-  return u_case.set_level(0) == 32 && u_case.set_h1(0) == 0;
+  for (int t = 0; t < TAPS; t++) if (u_case.set_tap(0, t) != tap_reset(t)) return 0;
+  return u_case.set_level(0) == LEVEL_RESET && u_case.set_h1(0) == 0;
 endfunction
 
 // CASE TESTS
@@ -210,6 +243,7 @@ task automatic test_adapt_named(input string name);
       int limits = 0;
       for (int c = 0; c < BEQ_COEFS; c++) limits += case_writes(BEQ_REG_LIMIT0 + 12'(4 * c), 32'h0, 32'h0);
       if (limits == 0) problem = "no LIMIT write";
+      else if (case_writes(BEQ_REG_COMMIT, 32'h3, 32'h1) == 0) problem = "no commit loads the written limits";
       else if (case_reads(BEQ_REG_LIMIT_FLAGS) == 0) problem = "LIMIT_FLAGS never read";
     end
     "adapt_cold30":
@@ -227,6 +261,28 @@ task automatic test_adapt_named(input string name);
       if (case_writes(BEQ_REG_ADAPT_GEAR, 32'h0, 32'h0) == 0) problem = "no ADAPT_GEAR write";
     "adapt_reset_coef":
       if (case_writes(BEQ_REG_COMMIT, 32'h2, 32'h2) == 0) problem = "no coefficient reset";
+    "adapt_limit_below": begin
+      int limit_edge = case_first_limit_write();
+      if (limit_edge < 0) problem = "no LIMIT write";
+      else if (case_access_after(BEQ_REG_COMMIT, 1'b1, limit_edge) < 0) problem = "no COMMIT after the LIMIT write";
+      else if (case_access_after(BEQ_REG_LIMIT_FLAGS, 1'b0, case_access_after(BEQ_REG_COMMIT, 1'b1, limit_edge)) < 0)
+        problem = "LIMIT_FLAGS not read after the commit";
+      else if (case_access_after(BEQ_REG_LIMIT0 + 12'(4 * BEQ_COEF_L), 1'b0, limit_edge) < 0)
+        problem = "LIMIT of L not read while the limit is a shadow";
+    end
+    "adapt_commit_beyond": begin
+      int coefficient_writes = case_writes(BEQ_REG_LEVEL, 32'h0, 32'h0) + case_writes(BEQ_REG_H1, 32'h0, 32'h0);
+      for (int t = 0; t < TAPS; t++) coefficient_writes += case_writes(tap_address(t), 32'h0, 32'h0);
+      if (coefficient_writes == 0) problem = "no coefficient write";
+      else if (case_first_limit_write() < 0) problem = "no LIMIT write";
+      else if (case_writes(BEQ_REG_COMMIT, 32'h3, 32'h1) == 0) problem = "no COMMIT write";
+      else if (case_reads(BEQ_REG_LIMIT_FLAGS) == 0) problem = "LIMIT_FLAGS never read";
+    end
+    "adapt_phase_edge":
+      if (case_writes(BEQ_REG_ADAPT_MASK, 32'h0, 32'h0) == 0) problem = "no ADAPT_MASK write";
+    "adapt_l_low", "adapt_l_high":
+      if (u_case.set_level(0) == LEVEL_RESET && case_writes(BEQ_REG_LEVEL, 32'h0, 32'h0) == 0)
+        problem = "case starts from the reset L";
     default: problem = "no such adaptation test";
   endcase
   if (problem != "") fail_now($sformatf("case %s: %s", case_name, problem));
@@ -295,9 +351,9 @@ endtask
 // The coefficient nets hold the reset set.
 task automatic expect_active_set_reset();
   for (int t = 0; t < TAPS; t++)
-    check(u_dut.beq_coef_taps[8*t +: 8] === ((t == BEQ_FFE_PRE) ? 8'd64 : 8'd0),
-          $sformatf("active tap %0d is %0d after reset", t, $signed(u_dut.beq_coef_taps[8*t +: 8])));
-  check(u_dut.beq_coef_level === 8'd32 && u_dut.beq_coef_h1 === 8'd0,
+    check(u_dut.beq_coef_taps[TAP_W*t +: TAP_W] === TAP_W'(tap_reset(t)),
+          $sformatf("active tap %0d is %0d after reset", t, $signed(u_dut.beq_coef_taps[TAP_W*t +: TAP_W])));
+  check(u_dut.beq_coef_level === LEVEL_W'(LEVEL_RESET) && u_dut.beq_coef_h1 === H1_W'(0),
         $sformatf("active L %0d, h1 %0d after reset", u_dut.beq_coef_level, $signed(u_dut.beq_coef_h1)));
 endtask
 
@@ -514,23 +570,25 @@ task automatic test_reg_errors();
   u_apb.expect_read(BEQ_REG_CTRL, 32'h0);
   reg_write(BEQ_REG_CTRL, 32'hFFFF_FFFF);
   u_apb.expect_read(BEQ_REG_CTRL, 32'h1);
-  reg_write(BEQ_REG_LEVEL, 32'hFFFF_FF9C);
+  reg_write(BEQ_REG_LEVEL, 32'hFFFF_FD9C);
   reg_write(BEQ_REG_H1, 32'h0000_0180);
-  reg_write(tap_address(0), 32'h0000_01C0);
+  reg_write(tap_address(0), 32'h0000_0BC0);
+  reg_write(tap_address(1), 32'hFFFF_F9C0);
   reg_write(BEQ_REG_COMMIT, 32'hFFFF_FFFD);
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'h0000_009C);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'h0000_019C);
   u_apb.expect_read(BEQ_REG_H1, 32'hFFFF_FF80);
   u_apb.expect_read(tap_address(0), 32'hFFFF_FFC0);
+  u_apb.expect_read(tap_address(1), 32'h0000_01C0);
   u_apb.expect_read(BEQ_REG_COMMIT, 32'h0);
 
   // coefficient reset, with the commit bit and written shadows beside it
-  reg_write(BEQ_REG_LEVEL, 32'd77);
+  reg_write(BEQ_REG_LEVEL, 32'd777);
   reg_write(BEQ_REG_COMMIT, 32'hFFFF_FFFF);
-  for (int t = 0; t < BEQ_MAX_TAPS; t++) u_apb.expect_read(tap_address(t), (t == BEQ_FFE_PRE && t < TAPS) ? 32'd64 : 32'd0);
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+  for (int t = 0; t < BEQ_MAX_TAPS; t++) u_apb.expect_read(tap_address(t), (t < TAPS) ? tap_word(tap_reset(t)) : 32'd0);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(LEVEL_RESET));
   u_apb.expect_read(BEQ_REG_H1, 32'd0);
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(LEVEL_RESET));
 
   // adaptation, monitor and interrupt registers, every bit written
   reg_write(BEQ_REG_ADAPT_CTRL, 32'hFFFF_FFFF);
@@ -552,10 +610,16 @@ task automatic test_reg_errors();
   u_apb.expect_read(BEQ_REG_IRQ_ENABLE, 32'h0000_0007);
   reg_write(BEQ_REG_MSE_THR, 32'h1234_5678);
   u_apb.expect_read(BEQ_REG_MSE_THR, 32'h1234_5678);
+  // LIMIT words are shadows: written values read back only after a commit,
+  // and a commit of the reset limits over them clamps nothing
   for (int c = 0; c < BEQ_COEFS; c++) begin
     reg_write(BEQ_REG_LIMIT0 + 12'(4 * c), 32'hFFFF_FFFF);
-    u_apb.expect_read(BEQ_REG_LIMIT0 + 12'(4 * c), (limit_reset(c) != 0) ? 32'h0000_FFFF : 32'h0);
+    u_apb.expect_read(BEQ_REG_LIMIT0 + 12'(4 * c), limit_reset(c));
   end
+  for (int c = 0; c < BEQ_COEFS; c++) reg_write(BEQ_REG_LIMIT0 + 12'(4 * c), limit_reset(c) | ~limit_fields(c));
+  reg_write(BEQ_REG_COMMIT, 32'h1);
+  for (int c = 0; c < BEQ_COEFS; c++) u_apb.expect_read(BEQ_REG_LIMIT0 + 12'(4 * c), limit_reset(c));
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
   check(irq === 1'b0, $sformatf("irq %b with every enable set and no status bit", irq));
 
   // DROP_COUNT write
@@ -580,7 +644,7 @@ task automatic test_commit();
   int main = BEQ_FFE_PRE;
   int other = TAPS - 1;
   int expected[BEQ_MAX_TAPS];
-  for (int t = 0; t < BEQ_MAX_TAPS; t++) expected[t] = (t == main) ? 64 : 0;
+  for (int t = 0; t < BEQ_MAX_TAPS; t++) expected[t] = tap_reset(t);
 
   reg_write(tap_address(3), 32'h0000_0005);
   u_apb.expect_read(tap_address(3), 32'h0);
@@ -591,43 +655,44 @@ task automatic test_commit();
   u_apb.expect_read(tap_address(3), 32'h5);
 
   // a tap written twice, the level, and nothing else
-  reg_write(tap_address(other), sign8(-7));
-  reg_write(tap_address(other), sign8(9));
-  reg_write(BEQ_REG_LEVEL, 32'd40);
-  u_apb.expect_read(tap_address(other), 32'(expected[other]));
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd32);
+  reg_write(tap_address(other), tap_word(-300));
+  reg_write(tap_address(other), tap_word(301));
+  reg_write(BEQ_REG_LEVEL, 32'd640);
+  u_apb.expect_read(tap_address(other), tap_word(expected[other]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'(LEVEL_RESET));
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  expected[other] = 9;
-  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(expected[t]));
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd40);
+  expected[other] = 301;
+  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), tap_word(expected[t]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd640);
   u_apb.expect_read(BEQ_REG_H1, 32'd0);
 
   // a commit with nothing written
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(expected[t]));
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd40);
+  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), tap_word(expected[t]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd640);
 
   // h1 and the main tap, negative values
-  reg_write(BEQ_REG_H1, sign8(-3));
-  reg_write(tap_address(main), sign8(-128));
+  reg_write(BEQ_REG_H1, h1_word(-3));
+  reg_write(tap_address(main), tap_word(-512));
   u_apb.expect_read(BEQ_REG_H1, 32'd0);
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  expected[main] = -128;
+  expected[main] = -512;
   u_apb.expect_read(BEQ_REG_H1, 32'hFFFF_FFFD);
-  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(expected[t]));
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd40);
+  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), tap_word(expected[t]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd640);
 
-  // every coefficient at once
+  // every coefficient at once, at the ends of the formats
   for (int t = 0; t < TAPS; t++) begin
-    expected[t] = 127 - 9 * t;
-    reg_write(tap_address(t), sign8(expected[t]));
+    expected[t] = 511 - 102 * t;
+    reg_write(tap_address(t), tap_word(expected[t]));
   end
-  reg_write(BEQ_REG_LEVEL, 32'd255);
-  reg_write(BEQ_REG_H1, sign8(127));
+  reg_write(BEQ_REG_LEVEL, 32'd1023);
+  reg_write(BEQ_REG_H1, h1_word(127));
   reg_write(BEQ_REG_COMMIT, 32'h1);
-  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), sign8(expected[t]));
-  u_apb.expect_read(BEQ_REG_LEVEL, 32'd255);
+  for (int t = 0; t < TAPS; t++) u_apb.expect_read(tap_address(t), tap_word(expected[t]));
+  u_apb.expect_read(BEQ_REG_LEVEL, 32'd1023);
   u_apb.expect_read(BEQ_REG_H1, 32'd127);
+  u_apb.expect_read(BEQ_REG_LIMIT_FLAGS, 32'h0);
 
   // reset brings back the reset set
   reset_block(3);
@@ -735,9 +800,7 @@ endtask
 task automatic test_reset_first_word();
   bit mlsd_mode = MODE_RESET;
   load_case(case_of("hand_reset_set"));
-  for (int t = 0; t < TAPS; t++)
-    if (u_case.set_tap(0, t) != ((t == BEQ_FFE_PRE) ? 64 : 0)) fail_now("case does not start with the reset set");
-  if (u_case.set_level(0) != 32 || u_case.set_h1(0) != 0) fail_now("case does not start with the reset set");
+  if (!case_starts_from_reset_set()) fail_now("case does not start with the reset set");
   dac_code = 7'(u_case.code);
   reset_assert();
   cycles(4);
@@ -766,6 +829,7 @@ task automatic run_test(input string name);
   else if (starts_with(name, "adapt_")) test_adapt_named(name);
   else if (starts_with(name, "conv_")) test_conv(case_of(name));
   else if (starts_with(name, "gain_adapt_")) test_gain_adapt(case_of(name));
+  else if (starts_with(name, "rx_isi_")) test_agree(case_of(name), case_mode());
   else if (starts_with(name, "agree_dfe_")) test_agree(case_of({after(name, "agree_dfe_"), "_agree"}), 1'b0);
   else if (starts_with(name, "agree_")) test_agree(case_of({after(name, "agree_"), "_agree"}), case_mode());
   else if (starts_with(name, "h05_")) test_agree(case_of({after(name, "h05_"), "_h05"}), case_mode());
