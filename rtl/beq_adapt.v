@@ -18,6 +18,7 @@ module beq_adapt #(
     fast_sets,
     gear_restart,
     mask,
+    mask_next,
     limit_lower,
     limit_upper,
     next_lower,
@@ -67,6 +68,7 @@ module beq_adapt #(
   // The main tap is never adapted, so its mask bit and limits are not read.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NCOEF-1:0] mask;
+  input wire [NCOEF-1:0] mask_next;  // the mask after this edge; only h1's bit is read
   input wire [COEFS_W-1:0] limit_lower;  // limits in force
   input wire [COEFS_W-1:0] limit_upper;
   input wire [COEFS_W-1:0] next_lower;  // in force after a commit at this edge
@@ -105,8 +107,6 @@ module beq_adapt #(
   localparam integer COEF_H1 = NTAPS + 1;
   localparam integer X_W = BEQ_ADC_W;
   localparam integer COEF_C1 = BEQ_FFE_PRE + 1;  // tap c(+1)
-  localparam integer WHOLE_W = BEQ_RESID_GRAD_W;  // whole part of integrator plus step, before the clamp
-  localparam integer DIFF_W = WHOLE_W + 1;  // limit less the whole part's sum
   localparam integer UPPER_FLAGS = 2;  // room negative, zero
   localparam integer LOWER_FLAGS = 3;  // room negative, zero, one
   localparam integer SEGMENTS = 4;  // fraction segments with carries pending between them
@@ -309,17 +309,32 @@ module beq_adapt #(
   reg [ROW_W-1:0] row_q;
   reg [BEQ_SAMPLE_STRIDE-1:0] phase_hot_q;
   reg [BEQ_GRAD_W*ENTRIES-1:0] sums_q;
-  reg [4*BEQ_RESID_W-1:0] level_terms_q;
+  // Residuals of c(+1), r = 8x(k-1) - L*a1, for each of the four previous
+  // levels of each sampled lane, so that the DFE's decision only picks one.
+  localparam integer C1_ENTRY = COEF_C1 - 1;  // c(+1)'s entry in the row, after the main tap
+  localparam integer LEVELS = 4;
+
   wire [BEQ_RESID_W-1:0] level_one = {{(BEQ_RESID_W - BEQ_LEVEL_W) {1'b0}}, line_end[ROW_W+BEQ_PHASE_W+:BEQ_LEVEL_W]};
   wire [BEQ_RESID_W-1:0] level_three = level_one + (level_one << 1);
+  wire [GROUPS*LEVELS*BEQ_RESID_W-1:0] residual_rows;
 
-  // L times each amplitude, indexed by the level index, for the residual of
-  // c(+1).
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_residual_row
+      wire [X_W-1:0] sample = line_row[(group*ENTRIES+C1_ENTRY)*X_W+:X_W];
+      wire [BEQ_RESID_W-1:0] scaled = {{(BEQ_RESID_W - X_W - 3) {sample[X_W-1]}}, sample, 3'b000};
+      assign residual_rows[group*LEVELS*BEQ_RESID_W+:LEVELS*BEQ_RESID_W] = {
+        scaled - level_three, scaled - level_one, scaled + level_one, scaled + level_three
+      };
+    end
+  endgenerate
+
+  reg [GROUPS*LEVELS*BEQ_RESID_W-1:0] residual_rows_q;
+
   always @(posedge gclk) begin
-    row_q         <= line_row;
-    level_terms_q <= {level_three, level_one, -level_one, -level_three};
-    phase_hot_q   <= {{(BEQ_SAMPLE_STRIDE - 1) {1'b0}}, 1'b1} << line_phase;
-    sums_q        <= line_sums;
+    row_q           <= line_row;
+    residual_rows_q <= residual_rows;
+    phase_hot_q     <= {{(BEQ_SAMPLE_STRIDE - 1) {1'b0}}, 1'b1} << line_phase;
+    sums_q          <= line_sums;
   end
 
   // DFE PORT SELECT, EDGE N+10
@@ -327,6 +342,11 @@ module beq_adapt #(
   // phase is the one carried with the samples, equal to the DFE's.
   wire [BEQ_DEC_W*(LANES+1)-1:0] decisions = {dfe_dec, dfe_prior};
   wire [GROUPS-1:0] error_sign;
+  // Copies of the error signs and previous levels of their own for the
+  // residual of c(+1), which is the deepest sum, so that the other taps'
+  // loads stay off its path.
+  (* dont_touch *) wire [GROUPS-1:0] residual_sign;
+  (* dont_touch *) wire [BEQ_DEC_W*GROUPS-1:0] residual_levels;
   wire [BEQ_DEC_W*GROUPS-1:0] current_dec;
   wire [BEQ_DEC_W*GROUPS-1:0] previous_dec;
 
@@ -353,6 +373,8 @@ module beq_adapt #(
       wire [BEQ_DEC_W*(BEQ_SAMPLE_STRIDE+1)-1:0] group_dec =
           decisions[BEQ_DEC_W*LANE0+:BEQ_DEC_W*(BEQ_SAMPLE_STRIDE+1)];
       assign error_sign[group] = select_bit(dfe_esign[LANE0+:BEQ_SAMPLE_STRIDE], phase_hot_q);
+      assign residual_sign[group] = select_bit(dfe_esign[LANE0+:BEQ_SAMPLE_STRIDE], phase_hot_q);
+      assign residual_levels[BEQ_DEC_W*group+:BEQ_DEC_W] = select_dec(group_dec[0+:GROUP_DEC_W], phase_hot_q);
       assign current_dec[BEQ_DEC_W*group+:BEQ_DEC_W] = select_dec(group_dec[BEQ_DEC_W+:GROUP_DEC_W], phase_hot_q);
       assign previous_dec[BEQ_DEC_W*group+:BEQ_DEC_W] = select_dec(group_dec[0+:GROUP_DEC_W], phase_hot_q);
     end
@@ -398,19 +420,20 @@ module beq_adapt #(
     end
   endfunction
 
-  // L*se*a1 is L*(2d'-3), with d' the previous level index complemented
-  // where the error is negative, so each lane picks one of four terms.
-  function [BEQ_RESID_GRAD_W-1:0] level_terms_sum(input [4*BEQ_RESID_W-1:0] terms, input [BEQ_DEC_W*GROUPS-1:0] levels,
-                                                  input [GROUPS-1:0] negative);
+  // Sum of -se*r over the sampled lanes, r picked by the previous level
+  // index: r where the error is negative, else -r as its complement plus one.
+  function [BEQ_RESID_GRAD_W-1:0] residual_sum(input [GROUPS*4*BEQ_RESID_W-1:0] rows,
+                                               input [BEQ_DEC_W*GROUPS-1:0] levels, input [GROUPS-1:0] negative);
     integer index;
-    reg [BEQ_DEC_W-1:0] level;
+    integer level;
     reg [BEQ_RESID_W-1:0] term;
     begin
-      level_terms_sum = {BEQ_RESID_GRAD_W{1'b0}};
+      residual_sum = {BEQ_RESID_GRAD_W{1'b0}};
       for (index = 0; index < GROUPS; index = index + 1) begin
-        level = levels[index*BEQ_DEC_W+:BEQ_DEC_W] ^ {BEQ_DEC_W{negative[index]}};
-        term = terms[BEQ_RESID_W*level+:BEQ_RESID_W];
-        level_terms_sum = level_terms_sum + {{(BEQ_RESID_GRAD_W - BEQ_RESID_W) {term[BEQ_RESID_W-1]}}, term};
+        level = {{(32 - BEQ_DEC_W) {1'b0}}, levels[index*BEQ_DEC_W+:BEQ_DEC_W]};
+        term = rows[(index*4+level)*BEQ_RESID_W+:BEQ_RESID_W] ^ {BEQ_RESID_W{~negative[index]}};
+        residual_sum = residual_sum + {{(BEQ_RESID_GRAD_W - BEQ_RESID_W) {term[BEQ_RESID_W-1]}}, term} +
+            {{(BEQ_RESID_GRAD_W - 1) {1'b0}}, ~negative[index]};
       end
     end
   endfunction
@@ -485,32 +508,6 @@ module beq_adapt #(
   // of the fraction. The limit less the step comes from flops and the
   // integrator is taken from it beside the sum. The sum with that carry c is
   // above the limit where room - c < 0, and below it where room - c > 0.
-  function [DIFF_W-1:0] less_step(input [WHOLE_W-1:0] limit, input [WHOLE_W-1:0] step);
-    begin
-      less_step = {limit[WHOLE_W-1], limit} - {step[WHOLE_W-1], step};
-    end
-  endfunction
-
-  function [DIFF_W-1:0] limit_room(input [DIFF_W-1:0] limit_less_step, input [WHOLE_W-1:0] integ, input integ_carry);
-    begin
-      limit_room = limit_less_step - {integ[WHOLE_W-1], integ} - {{(DIFF_W - 1) {1'b0}}, integ_carry};
-    end
-  endfunction
-
-  // Place of the room: bit 0 negative, bit 1 zero, and for a lower limit
-  // bit 2 one.
-  function [UPPER_FLAGS-1:0] upper_place(input [DIFF_W-1:0] room);
-    begin
-      upper_place = {room == {DIFF_W{1'b0}}, room[DIFF_W-1]};
-    end
-  endfunction
-
-  function [LOWER_FLAGS-1:0] lower_place(input [DIFF_W-1:0] room);
-    begin
-      lower_place = {room == {{(DIFF_W - 1) {1'b0}}, 1'b1}, upper_place(room)};
-    end
-  endfunction
-
   function exceeds(input [UPPER_FLAGS-1:0] place, input carry);
     begin
       exceeds = place[0] | (place[1] & carry);
@@ -523,16 +520,10 @@ module beq_adapt #(
     end
   endfunction
 
-  // A coefficient's field on the whole part's width, sign-extended unless it is L.
-  function [WHOLE_W-1:0] widen(input [BEQ_COEF_W-1:0] field, input is_signed);
-    begin
-      widen = {{(WHOLE_W - BEQ_COEF_W) {is_signed & field[BEQ_COEF_W-1]}}, field};
-    end
-  endfunction
-
   // Clamp of a value of the new set to the limits in force after a commit,
   // upper limit first: bit 0 of the result says it was clamped.
-  function [BEQ_COEF_W:0] commit_clamp(input [WHOLE_W-1:0] value, input [WHOLE_W-1:0] lower, input [WHOLE_W-1:0] upper);
+  function [BEQ_COEF_W:0] commit_clamp(input [BEQ_COEF_W:0] value, input [BEQ_COEF_W:0] lower,
+                                       input [BEQ_COEF_W:0] upper);
     reg above;
     reg below;
     begin
@@ -574,19 +565,26 @@ module beq_adapt #(
         assign clamp_now[index] = 1'b0;
       end else begin : g_adapted
         localparam [0:0] IS_SIGNED = (index != COEF_L);
+        // Whole part of integrator plus step. The residual step of c(+1) has
+        // up to 14 bits of whole part.
+        localparam integer WW = (index == COEF_C1) ? BEQ_RESID_GRAD_W - BEQ_TAP_GRAD_SHIFT : BEQ_COEF_W + 2;
+        localparam integer DW = WW + 1;  // limit less that whole part
+        localparam integer PAD = WW - BEQ_COEF_W;
         localparam integer SHIFT = (index == COEF_L || index == COEF_H1) ? 0 : BEQ_TAP_GRAD_SHIFT;
 
         // step, edge n+10
         // c(+1) forms its step on the residual and on x(k-1) both, and the
-        // update takes one by h1's mask bit at its own edge. With
-        // r = 8x(k-1) - L*a1, the residual sum is 8 times the sum on x(k-1)
-        // plus L times h1's sum.
+        // update takes one by h1's mask bit as it stands after the step's
+        // edge, which is the bit seen at the update edge.
         localparam integer GRAD_BITS = (index == COEF_C1) ? BEQ_RESID_GRAD_W : BEQ_GRAD_W;
         localparam integer STEP_BITS = GRAD_BITS + BEQ_ADAPT_FRAC;
 
         wire [BEQ_GRAD_W-1:0] gradient;
-        reg  [ STEP_BITS-1:0] step_q;
-        wire [ STEP_BITS-1:0] step;
+        reg [STEP_BITS-1:0] step_q;
+        wire [BEQ_ADAPT_FRAC-1:0] step_low;  // fraction part of the step
+        wire [GRAD_BITS-1:0] step_top;  // whole part of the step
+        wire [GRAD_BITS-1:0] plain_top;  // c(+1): whole part of the step on x(k-1)
+        wire take_plain;  // c(+1): h1 is held, the step on x(k-1) counts
 
         if (index == COEF_L) begin : g_level
           assign gradient = level_sum(current_dec, error_sign);
@@ -605,18 +603,24 @@ module beq_adapt #(
           wire signed [BEQ_RESID_GRAD_W-1:0] plain_wide = {
             {(BEQ_RESID_GRAD_W - BEQ_GRAD_W) {gradient[BEQ_GRAD_W-1]}}, gradient
           };
-          wire signed [BEQ_RESID_GRAD_W-1:0] level_sum_wide = level_terms_sum(level_terms_q, previous_dec, error_sign);
-          wire signed [BEQ_RESID_GRAD_W-1:0] residual = (plain_wide <<< 3) + level_sum_wide;
+          wire signed [BEQ_RESID_GRAD_W-1:0] residual = residual_sum(residual_rows_q, residual_levels, residual_sign);
           wire signed [STEP_BITS-1:0] plain_now = step_of(plain_wide, BEQ_TAP_GRAD_SHIFT, mu_next);
           wire signed [STEP_BITS-1:0] residual_now = step_of(residual, BEQ_TAP_GRAD_SHIFT, mu_next);
           reg [STEP_BITS-1:0] plain_q;
+          reg residual_q;  // h1 adapts at the update edge
+          (* keep *) reg residual_whole_q;  // copy of residual_q for the whole part
 
           always @(posedge gclk) begin
-            step_q  <= residual_now;
-            plain_q <= plain_now;
+            step_q           <= residual_now;
+            residual_q       <= ~mask_next[COEF_H1];
+            residual_whole_q <= ~mask_next[COEF_H1];
+            plain_q          <= plain_now;
           end
 
-          assign step = mask[COEF_H1] ? plain_q : step_q;
+          assign step_low   = residual_q ? step_q[BEQ_ADAPT_FRAC-1:0] : plain_q[BEQ_ADAPT_FRAC-1:0];
+          assign step_top   = step_q[STEP_BITS-1:BEQ_ADAPT_FRAC];
+          assign plain_top  = plain_q[STEP_BITS-1:BEQ_ADAPT_FRAC];
+          assign take_plain = ~residual_whole_q;
         end else begin : g_single
           // The bits above the step's own width repeat its sign.
           /* verilator lint_off UNUSEDSIGNAL */
@@ -630,7 +634,10 @@ module beq_adapt #(
             step_q <= step_now;
           end
 
-          assign step = step_q;
+          assign step_low   = step_q[BEQ_ADAPT_FRAC-1:0];
+          assign step_top   = step_q[STEP_BITS-1:BEQ_ADAPT_FRAC];
+          assign plain_top  = step_q[STEP_BITS-1:BEQ_ADAPT_FRAC];
+          assign take_plain = 1'b0;
         end
 
         // update, edge n+11
@@ -648,7 +655,7 @@ module beq_adapt #(
         // fraction of zeros or ones and no pending carries, and the next
         // update reads through it. The late clamp decisions then drive only
         // the override and the active register.
-        reg [WHOLE_W-1:0] whole_q;
+        reg [WW-1:0] whole_q;
         reg whole_carry_q;
         reg [BEQ_ADAPT_FRAC-1:0] fraction_q;
         reg [SEGMENTS-1:0] segment_carry_q;  // bit 0 unused, the lowest segment has none
@@ -661,13 +668,36 @@ module beq_adapt #(
         wire [BEQ_ADAPT_FRAC-1:0] integ_fraction = override_fraction_q ? {BEQ_ADAPT_FRAC{override_ones_q}} : fraction_q;
         wire [SEGMENTS-1:0] integ_segment_carry = segment_carry_q & {SEGMENTS{~override_fraction_q}};
 
-        wire [WHOLE_W-1:0] step_whole = {{(WHOLE_W - GRAD_BITS) {step[STEP_BITS-1]}}, step[STEP_BITS-1:BEQ_ADAPT_FRAC]};
+        wire [WW-1:0] step_whole;
+        wire [WW-1:0] plain_whole;
 
-        wire [WHOLE_W-1:0] lower = widen(limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
-        wire [WHOLE_W-1:0] upper = widen(limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
-        wire [WHOLE_W-1:0] lower_next = widen(next_lower[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
-        wire [WHOLE_W-1:0] upper_next = widen(next_upper[BEQ_COEF_W*index+:BEQ_COEF_W], IS_SIGNED);
-        wire [WHOLE_W-1:0] integ_whole = override_q ? widen(override_whole_q, IS_SIGNED) : whole_q;
+        if (GRAD_BITS > WW) begin : g_step_narrow
+          // The step of c(+1) is its sum shifted left by 18 - mu at least
+          // by 2 less than the sum's width, so its top bits repeat the sign.
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire [GRAD_BITS-1:0] top = step_top;
+          wire [GRAD_BITS-1:0] top_plain = plain_top;
+          /* verilator lint_on UNUSEDSIGNAL */
+          assign step_whole  = top[WW-1:0];
+          assign plain_whole = top_plain[WW-1:0];
+        end else begin : g_step_wide
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire [GRAD_BITS-1:0] unused_plain = plain_top;
+          /* verilator lint_on UNUSEDSIGNAL */
+          assign step_whole  = {{(WW - GRAD_BITS) {step_top[GRAD_BITS-1]}}, step_top};
+          assign plain_whole = step_whole;
+        end
+
+        wire [BEQ_COEF_W-1:0] lower_field = limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W];
+        wire [BEQ_COEF_W-1:0] upper_field = limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W];
+        wire [BEQ_COEF_W-1:0] lower_next_field = next_lower[BEQ_COEF_W*index+:BEQ_COEF_W];
+        wire [BEQ_COEF_W-1:0] upper_next_field = next_upper[BEQ_COEF_W*index+:BEQ_COEF_W];
+        wire [WW-1:0] lower = {{PAD{IS_SIGNED & lower_field[BEQ_COEF_W-1]}}, lower_field};
+        wire [WW-1:0] upper = {{PAD{IS_SIGNED & upper_field[BEQ_COEF_W-1]}}, upper_field};
+        wire [WW-1:0] lower_next = {{PAD{IS_SIGNED & lower_next_field[BEQ_COEF_W-1]}}, lower_next_field};
+        wire [WW-1:0] upper_next = {{PAD{IS_SIGNED & upper_next_field[BEQ_COEF_W-1]}}, upper_next_field};
+        wire [WW-1:0] integ_whole = override_q ? {{PAD{IS_SIGNED & override_whole_q[BEQ_COEF_W-1]}}, override_whole_q} :
+            whole_q;
 
         // Segment i generates a carry or passes one on where it is all ones.
         // A segment that passes the carry into it on becomes zero.
@@ -680,7 +710,7 @@ module beq_adapt #(
         for (segment = 0; segment < SEGMENTS; segment = segment + 1) begin : g_segment
           localparam integer LOW = segment * SEGMENT_W;
           localparam integer WIDTH = (segment == SEGMENTS - 1) ? BEQ_ADAPT_FRAC - LOW : SEGMENT_W;
-          wire [WIDTH:0] part = {1'b0, integ_fraction[LOW+:WIDTH]} + {1'b0, step[LOW+:WIDTH]} +
+          wire [WIDTH:0] part = {1'b0, integ_fraction[LOW+:WIDTH]} + {1'b0, step_low[LOW+:WIDTH]} +
               {{WIDTH{1'b0}}, integ_segment_carry[segment] & (segment != 0)};
           wire ones = &part[WIDTH-1:0];
           wire pass = ones & chain[segment];
@@ -694,29 +724,70 @@ module beq_adapt #(
         // fraction into their carry chains. The carry then takes one gate to
         // each decision and one select to the sum.
         wire carry = chain[SEGMENTS];
-        (* keep *) wire [WHOLE_W-1:0] whole_base = integ_whole + step_whole +
-            {{(WHOLE_W - 1) {1'b0}}, integ_whole_carry};
+        wire [WW-1:0] whole_base;
         (* keep *) wire [BEQ_COEF_W-1:0] whole_plus = whole_base[BEQ_COEF_W-1:0] + 1'b1;
         wire [BEQ_COEF_W-1:0] sum_whole = carry ? whole_plus : whole_base[BEQ_COEF_W-1:0];
         wire [BEQ_COEF_W-1:0] held_whole = integ_whole[BEQ_COEF_W-1:0] + {{(BEQ_COEF_W - 1) {1'b0}}, integ_whole_carry};
 
-        (* keep *) wire [DIFF_W-1:0] upper_less_step = less_step(upper, step_whole);
-        (* keep *) wire [DIFF_W-1:0] lower_less_step = less_step(lower, step_whole);
-        (* keep *) wire [DIFF_W-1:0] upper_next_less_step = less_step(upper_next, step_whole);
-        (* keep *) wire [DIFF_W-1:0] lower_next_less_step = less_step(lower_next, step_whole);
+        wire [DW-1:0] upper_less_step;
+        wire [DW-1:0] lower_less_step;
+        wire [DW-1:0] upper_next_less_step;
+        wire [DW-1:0] lower_next_less_step;
 
-        (* keep *) wire [UPPER_FLAGS-1:0] place_upper = upper_place(
-            limit_room(upper_less_step, integ_whole, integ_whole_carry)
-        );
-        (* keep *) wire [LOWER_FLAGS-1:0] place_lower = lower_place(
-            limit_room(lower_less_step, integ_whole, integ_whole_carry)
-        );
-        (* keep *) wire [UPPER_FLAGS-1:0] place_upper_next = upper_place(
-            limit_room(upper_next_less_step, integ_whole, integ_whole_carry)
-        );
-        (* keep *) wire [LOWER_FLAGS-1:0] place_lower_next = lower_place(
-            limit_room(lower_next_less_step, integ_whole, integ_whole_carry)
-        );
+        // c(+1) forms these for both of its steps, from flops, and the
+        // select follows them.
+        if (index == COEF_C1) begin : g_two_steps
+          (* keep *) wire [WW-1:0] base_residual = integ_whole + step_whole + {{(WW - 1) {1'b0}}, integ_whole_carry};
+          (* keep *) wire [WW-1:0] base_plain = integ_whole + plain_whole + {{(WW - 1) {1'b0}}, integ_whole_carry};
+          (* keep *) wire [4*DW-1:0] less_residual = {
+            {upper[WW-1], upper} - {step_whole[WW-1], step_whole},
+            {lower[WW-1], lower} - {step_whole[WW-1], step_whole},
+            {upper_next[WW-1], upper_next} - {step_whole[WW-1], step_whole},
+            {lower_next[WW-1], lower_next} - {step_whole[WW-1], step_whole}
+          };
+          (* keep *) wire [4*DW-1:0] less_plain = {
+            {upper[WW-1], upper} - {plain_whole[WW-1], plain_whole},
+            {lower[WW-1], lower} - {plain_whole[WW-1], plain_whole},
+            {upper_next[WW-1], upper_next} - {plain_whole[WW-1], plain_whole},
+            {lower_next[WW-1], lower_next} - {plain_whole[WW-1], plain_whole}
+          };
+          wire [4*DW-1:0] less = take_plain ? less_plain : less_residual;
+
+          assign whole_base = take_plain ? base_plain : base_residual;
+          assign {upper_less_step, lower_less_step, upper_next_less_step, lower_next_less_step} = less;
+        end else begin : g_one_step
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire unused_take = take_plain;  // always 0 here
+          wire [WW-1:0] unused_plain_whole = plain_whole;  // the same as the step
+          /* verilator lint_on UNUSEDSIGNAL */
+          (* keep *) wire [WW-1:0] base = integ_whole + step_whole + {{(WW - 1) {1'b0}}, integ_whole_carry};
+          (* keep *) wire [4*DW-1:0] less = {
+            {upper[WW-1], upper} - {step_whole[WW-1], step_whole},
+            {lower[WW-1], lower} - {step_whole[WW-1], step_whole},
+            {upper_next[WW-1], upper_next} - {step_whole[WW-1], step_whole},
+            {lower_next[WW-1], lower_next} - {step_whole[WW-1], step_whole}
+          };
+
+          assign whole_base = base;
+          assign {upper_less_step, lower_less_step, upper_next_less_step, lower_next_less_step} = less;
+        end
+
+        wire [DW-1:0] integ_room = {integ_whole[WW-1], integ_whole} + {{(DW - 1) {1'b0}}, integ_whole_carry};
+        wire [DW-1:0] room_upper = upper_less_step - integ_room;
+        wire [DW-1:0] room_lower = lower_less_step - integ_room;
+        wire [DW-1:0] room_upper_next = upper_next_less_step - integ_room;
+        wire [DW-1:0] room_lower_next = lower_next_less_step - integ_room;
+
+        // Place of each room: bit 0 negative, bit 1 zero, and for a lower
+        // limit bit 2 one.
+        (* keep *) wire [UPPER_FLAGS-1:0] place_upper = {room_upper == {DW{1'b0}}, room_upper[DW-1]};
+        (* keep *) wire [LOWER_FLAGS-1:0] place_lower = {
+          room_lower == {{(DW - 1) {1'b0}}, 1'b1}, room_lower == {DW{1'b0}}, room_lower[DW-1]
+        };
+        (* keep *) wire [UPPER_FLAGS-1:0] place_upper_next = {room_upper_next == {DW{1'b0}}, room_upper_next[DW-1]};
+        (* keep *) wire [LOWER_FLAGS-1:0] place_lower_next = {
+          room_lower_next == {{(DW - 1) {1'b0}}, 1'b1}, room_lower_next == {DW{1'b0}}, room_lower_next[DW-1]
+        };
 
         // Update clamp to the limits in force, the upper limit first.
         wire crossed = $signed(upper) < $signed(lower);
@@ -740,11 +811,15 @@ module beq_adapt #(
         // flops, so that the update's decisions only pick among them.
         wire late = boundary_now & updated & ~load[index];
         wire [BEQ_COEF_W-1:0] early_field = load[index] ? value : boundary_now ? held_whole : active_q;
-        wire [WHOLE_W-1:0] early_value = widen(early_field, IS_SIGNED);
+        wire [BEQ_COEF_W:0] early_value = {IS_SIGNED & early_field[BEQ_COEF_W-1], early_field};
 
-        wire [BEQ_COEF_W:0] early_clamp = commit_clamp(early_value, lower_next, upper_next);
-        wire [BEQ_COEF_W:0] upper_clamp = commit_clamp(upper, lower_next, upper_next);
-        wire [BEQ_COEF_W:0] lower_clamp = commit_clamp(lower, lower_next, upper_next);
+        wire [BEQ_COEF_W:0] early_clamp = commit_clamp(early_value, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
+        wire [BEQ_COEF_W:0] upper_clamp = commit_clamp(
+            upper[BEQ_COEF_W:0], lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]
+        );
+        wire [BEQ_COEF_W:0] lower_clamp = commit_clamp(
+            lower[BEQ_COEF_W:0], lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]
+        );
         wire early_commit = commit & early_clamp[0];
         wire upper_commit = commit & upper_clamp[0];
         wire lower_commit = commit & lower_clamp[0];
@@ -808,7 +883,7 @@ module beq_adapt #(
         // clamps, a commit clamps or a load wins.
         always @(posedge gclk or negedge rst_n) begin
           if (!rst_n) begin
-            whole_q         <= {WHOLE_W{1'b0}};
+            whole_q         <= {WW{1'b0}};
             whole_carry_q   <= 1'b0;
             fraction_q      <= FRAC_ZERO;
             segment_carry_q <= {SEGMENTS{1'b0}};
