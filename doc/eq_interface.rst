@@ -104,9 +104,9 @@ clock-to-Q or its setup, at most
 ==================================================  ==========  ==========
 
 The latencies are those of the block's own tree with some room. The 16-lane
-build has about 18,600 registers, five times as many as Bataan-LT, and its
+build has about 20,800 registers, six times as many as Bataan-LT, and its
 tree is correspondingly deeper: in ``make pnr`` its registers see ``rx_clk``
-161 to 188 ps after the pin at the fast corner and 279 to 313 ps at the slow
+153 to 177 ps after the pin at the fast corner and 269 to 305 ps at the slow
 one. The clock-to-Q and hold figures are those of Bataan-LT's budget, and
 the 632 ps are 30% of the period, the share that each side of a port has in
 both blocks.
@@ -139,6 +139,10 @@ corners would have hold repair buffer nearly every port for cases that a tree
 of the same kind does not produce. Each flatters the other corner, so
 sign-off in ``make pnr`` times the ports again at each corner with that
 corner's own minimum delays and fails on any negative hold slack there.
+
+A partner that does not meet the budget needs delay outside the block, on
+the data or on its clock. The narrowest margin in ``make pnr`` is 22 ps of
+hold on the outputs at the fast corner.
 
 The budget belongs to the 16-lane build, the one that is laid out. A wider
 build has a larger tree, and its budget must be taken from its own layout.
