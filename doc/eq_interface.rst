@@ -363,6 +363,13 @@ counter to 0 at their edge, over a boundary at the same edge. The gear is
 taken one edge early because the shift, the add and the clamp fill the
 update cycle.
 
+The ADAPT_GEAR reset values suit U = 1. FAST_SETS counts sets, so software
+that sets a larger U divides FAST_SETS by U to keep the fast gear as long
+in words. On the 12 channels, U = 2 and 4 with FAST_SETS 3072 and 1536 end
+0.05 to 0.77 dB above the MMSE after 2^20 symbols, while with FAST_SETS left
+at 6144 the fast gear outlasts the record and the worst channel ends 3.6
+and 4.2 dB above it (``make adapt-sweep``).
+
 *Starting L.* Software may commit a starting ``L`` before it enables the
 adaptation, for example from its own gain control. The adaptation converges
 from any starting ``L`` from 0 to 1.5 times the level of the channel (the
