@@ -649,11 +649,25 @@ module beq_tb #(
     action_value.insert(position, value);
   endfunction
 
+  // One process reads every case. Verilator inlines a task at each of its
+  // calls, and the reader inlined at every load_case made the bench too large
+  // to compile.
+  string load_path = "";
+  string load_problem = "";
+  bit    load_busy = 0;
+
+  initial forever begin
+    wait (load_busy);
+    u_case.load(load_path, load_problem);
+    load_busy = 0;
+  end
+
   task automatic load_case(input string name);
-    string problem;
     case_name = name;
-    u_case.load({case_dir, "/", name, ".txt"}, problem);
-    if (problem != "") fail_now(problem);
+    load_path = {case_dir, "/", name, ".txt"};
+    load_busy = 1;
+    wait (!load_busy);
+    if (load_problem != "") fail_now(load_problem);
     if (u_case.adapt)
       $display("case %s: adaptation, mode %0d, %0d APB accesses, %0d freeze changes, %0d expected sets, %0d irq lines",
                name, u_case.mode, u_case.apb_edge.size(), u_case.freeze_word.size(), u_case.eset_word.size(),
