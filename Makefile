@@ -121,15 +121,17 @@ coverage-lists:
 	mkdir -p $(COVERAGE)/train
 	{ $(foreach suite,$(COVERAGE_LISTS),bash dv/coverage/expand.sh $(word 1,$(subst :, ,$(suite))) \
 	  $(or $(word 3,$(subst :, ,$(suite))),-) $(or $(word 4,$(subst :, ,$(suite))),-);) } > $(COVERAGE)/coverage.list
-	awk '!/^[[:space:]]*(#|$$)/ { params = ""; known = ($$1 == "xfail"); \
+	$(COVERAGE_BUILDS) $(COVERAGE)/coverage.list > $(COVERAGE)/builds.list
+
+# One build job for each bench, file lists and parameter set of a coverage list
+COVERAGE_BUILDS = awk '!/^[[:space:]]*(\#|$$)/ { params = ""; known = ($$1 == "xfail"); \
 	  for (i = 5 + known; i <= NF; i++) if ($$i ~ /^-G/) params = params " " $$i; \
 	  files = $$(2 + known); top = $$(3 + known); \
-	  if (!((files top params) in seen)) { seen[files top params] = 1; print "build" ++n, files, top, 1 params } }' \
-	  $(COVERAGE)/coverage.list > $(COVERAGE)/builds.list
+	  if (!((files top params) in seen)) { seen[files top params] = 1; print "build" ++n, files, top, 1 params } }'
 
 coverage-report:
 	$(PYTHON) dv/coverage/report.py $(COVERAGE)/runs $(COVERAGE) dv/coverage/exclusions.txt \
-	  rtl/blt_rtl.f $(COVERAGE_LIMIT)
+	  rtl/blt_rtl.f $(COVERAGE_LIMIT) $(BUILDS)
 
 # ELAB
 elab: $(addprefix elab-,$(BUILDS))

@@ -6,9 +6,6 @@ import re
 import subprocess
 import sys
 
-BUILDS = ("default", "no_bg", "no_cm2")
-
-
 def rtl_files(path):
     files = set()
     for line in open(path):
@@ -66,9 +63,10 @@ def merge(files, target):
 
 
 def main():
-    if len(sys.argv) != 6:
-        sys.exit("usage: report.py RUNS OUT EXCLUSIONS RTL_LIST LIMIT")
-    runs, out, exclusions_path, rtl_list, limit = sys.argv[1:]
+    if len(sys.argv) < 7:
+        sys.exit("usage: report.py RUNS OUT EXCLUSIONS RTL_LIST LIMIT BUILD...")
+    runs, out, exclusions_path, rtl_list, limit = sys.argv[1:6]
+    builds = sys.argv[6:]
     limit = float(limit)
     rtl = rtl_files(rtl_list)
     rules = read_exclusions(exclusions_path)
@@ -76,13 +74,16 @@ def main():
     failures = []
 
     # RUNS BY BUILD
-    by_build = {build: [] for build in BUILDS}
+    by_build = {build: [] for build in builds}
     for build_file in sorted(glob.glob(os.path.join(runs, "**", "build"), recursive=True)):
         data = os.path.join(os.path.dirname(build_file), "coverage.dat")
         if not os.path.exists(data):
             failures.append(f"no coverage data in {os.path.dirname(build_file)}")
             continue
         for build in open(build_file).read().split():
+            if build not in by_build:
+                failures.append(f"run of an unknown build {build} in {os.path.dirname(build_file)}")
+                continue
             by_build[build].append(data)
 
     report = open(os.path.join(out, "report.txt"), "w")
@@ -90,7 +91,7 @@ def main():
     covers = {}
     rule_hits = {rule[3]: 0 for rule in rules}
 
-    for build in BUILDS:
+    for build in builds:
         if not by_build[build]:
             failures.append(f"no runs of the {build} build")
             continue

@@ -16,16 +16,57 @@ while [ $# -gt 0 ]; do
 done
 
 # BUILD NAME
+# A Bataan-EQ run at any lane count other than 16 counts towards the build
+# whose other options it has, so the default build is measured at the lane
+# count of its coverage list.
 option=default
+case $top in
+  beq_*) reduced="no_mlsd:MLSD lanes16:LANES post2:FFE_POST post8:FFE_POST" ;;
+  *) reduced="no_bg:BG_MONITOR no_cm2:CM2_SEARCH" ;;
+esac
+for ((i = 1; i < ${#files[@]}; i += 2)); do
+  case ${files[i]} in
+    */beq_no_mlsd.f) option=no_mlsd ;;
+    */beq_lanes16.f) option=lanes16 ;;
+  esac
+done
 for p in "${params[@]}"; do
   case $p in
     -GBG_MONITOR=0) option=no_bg ;;
     -GCM2_SEARCH=0) option=no_cm2 ;;
+    -GMLSD=0) option=no_mlsd ;;
+    -GLANES=16) option=lanes16 ;;
+    -GFFE_POST=2) option=post2 ;;
+    -GFFE_POST=8) option=post8 ;;
   esac
 done
-key=$top$(printf '%s' "${params[@]}" | tr -c 'A-Za-z0-9=_' '_')
+key=$top$(printf '%s' "${files[@]}" "${params[@]}" | tr -c 'A-Za-z0-9=_' '_')
 bin_dir=${VLT_BIN:?build folder not set}/$key
 mkdir -p "$bin_dir" "$work"
+
+# COMPILE
+# Bench files carry no line coverage, which the report would drop anyway.
+# The Bataan-EQ bench inlines every test into one coroutine of many megabytes,
+# which takes the C++ compiler far longer at -O1 than the whole design. Its
+# file is moved to the list of slow classes, so it is compiled without
+# optimization.
+compile() {
+  local obj=$bin_dir/obj largest
+  {
+    ${VERILATOR:-verilator} --cc --exe --main --timing --assert --coverage-line --coverage-user \
+      --timescale 1ps/1fs --x-initial unique --output-split-cfuncs 2000 \
+      -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-ZERODLY \
+      --Mdir "$obj" -o "../V$top" --top-module "$top" \
+      "$(dirname "$0")/bench.vlt" "${files[@]}" "${params[@]}" || return 1
+    if [ "$top" = beq_tb ]; then
+      largest=$(ls -S "$obj/V${top}___024root__"[0-9]*.cpp | grep -v __Slow | head -n 1)
+      largest=$(basename "${largest%.cpp}")
+      sed -i "/^  $largest \\\\\$/d" "$obj/V${top}_classes.mk"
+      echo "VM_CLASSES_SLOW += $largest" >> "$obj/V${top}_classes.mk"
+    fi
+    make -C "$obj" -f "V$top.mk" -j "${VLT_MAKE_JOBS:-2}" OPT_FAST=-O1
+  } > "$bin_dir/build.log" 2>&1
+}
 
 # COMPILE ONCE
 # The first test of a build compiles it under the lock; the others wait and reuse it.
@@ -36,13 +77,7 @@ mkdir -p "$bin_dir" "$work"
   flock 9
   [ $((SECONDS - start)) -gt 0 ] && echo "waited $((SECONDS - start)) s for build $key"
   if [ ! -x "$bin_dir/V$top" ] && [ ! -f "$bin_dir/failed" ]; then
-    ${VERILATOR:-verilator} --binary --timing --assert --coverage-line --coverage-user \
-      --timescale 1ps/1fs --x-initial unique --output-split-cfuncs 2000 \
-      -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-ZERODLY \
-      -j "${VLT_MAKE_JOBS:-2}" -MAKEFLAGS OPT_FAST=-O1 \
-      --Mdir "$bin_dir/obj" -o "../V$top" --top-module "$top" \
-      "${files[@]}" "${params[@]}" > "$bin_dir/build.log" 2>&1 \
-      || touch "$bin_dir/failed"
+    compile || touch "$bin_dir/failed"
   fi
 ) 9> "$bin_dir/lock"
 if [ ! -x "$bin_dir/V$top" ]; then
@@ -69,10 +104,18 @@ sources() {
 builds=$option
 if [ "$option" = default ]; then
   bench=$(for ((i = 1; i < ${#files[@]}; i += 2)); do sources "${files[i]}"; done)
-  grep -q BG_MONITOR $bench || builds+=" no_bg"
-  grep -q CM2_SEARCH $bench || builds+=" no_cm2"
+  for build in $reduced; do
+    grep -q "${build#*:}" $bench || builds+=" ${build%%:*}"
+  done
 fi
 
 # RUN
+# Registers behind the Bataan-EQ clock gates clear only on the falling edge
+# of the synchronized reset, and a synchronizer that starts at 0 gives none.
+# Every variable without an initializer therefore starts at all ones, unless
+# the run asks for a random start.
+if [[ $top == beq_* ]] && [[ " ${args[*]} " != *" +verilator+rand+reset+"* ]]; then
+  args=(+verilator+rand+reset+1 "${args[@]}")
+fi
 echo "$builds" > "$work/build"
 "$bin_dir/V$top" +verilator+seed+"$seed" +verilator+coverage+file+"$work/coverage.dat" "${args[@]}"
