@@ -353,3 +353,45 @@ synth-beq:
 	@awk '$$(NF-1) < 0 {print FILENAME ": " $$0; bad = 1} END {exit bad}' \
 	  $(BEQ_SYNTH_DIR)/beq_top.paths $(addprefix $(BEQ_SYNTH_DIR)/units/,$(addsuffix .paths,$(BEQ_SYNTH_UNITS))) \
 	  || { echo "negative slack at the receive clock"; exit 1; }
+
+# BATAAN-EQ COVERAGE
+# Verilator builds the top-level bench at BEQ_COVERAGE_LANES lanes, the most
+# that compile within a CI job, for every build but the 16-lane one. The model
+# writes the cases of that lane count into $(BEQ_COVERAGE)/cases.
+BEQ_COVERAGE        := $(BEQ)/coverage
+BEQ_COVERAGE_LANES  := 32
+BEQ_COVERAGE_BUILDS := $(BEQ_BUILDS) post2 post8
+BEQ_COVERAGE_VLT     = VERILATOR=$(VERILATOR) VLT_BIN=$(abspath $(BEQ_COVERAGE)/bin) bash dv/coverage/vlt_run.sh
+BEQ_COVERAGE_RUN     = env $(BEQ_COVERAGE_VLT) {work} {top} {seed} {files}
+BEQ_COVERAGE_BUILD_RUN = env VLT_BUILD_ONLY=1 $(BEQ_COVERAGE_VLT) {work} {top} {seed} {files}
+BEQ_COVERAGE_RANDOM_INIT = $(COVERAGE_RANDOM_INIT)
+BEQ_COVERAGE_SUITES  = $(BEQ_COVERAGE)/builds.list:$(BEQ_COVERAGE)/builds:-:-:BEQ_COVERAGE_BUILD \
+                       $(BEQ_COVERAGE)/coverage.list:$(BEQ_COVERAGE)/runs:-:-:BEQ_COVERAGE
+BEQ_COVERAGE_REPORT  = @coverage-beq-report:$(BEQ_COVERAGE)/runs
+
+.PHONY: coverage-beq coverage-beq-lists coverage-beq-report beq-coverage-cases
+
+coverage-beq: beq-cases beq-coverage-cases coverage-beq-lists
+	$(POOL) $(BEQ_COVERAGE_SUITES) $(BEQ_COVERAGE_REPORT)
+
+beq-coverage-cases:
+	$(PYTHON) dv/coverage/beq_cases.py $(BEQ_COVERAGE)/cases --lanes $(BEQ_COVERAGE_LANES) --jobs $(JOBS) > /dev/null
+
+coverage-beq-lists:
+	@command -v $(VERILATOR) > /dev/null && command -v verilator_coverage > /dev/null \
+	  || { echo "missing tool: verilator or verilator_coverage"; exit 1; }
+	rm -rf $(BEQ_COVERAGE)/runs $(BEQ_COVERAGE)/bin $(BEQ_COVERAGE)/builds
+	mkdir -p $(BEQ_COVERAGE)
+	bash dv/coverage/expand.sh dv/coverage/beq_coverage.list - - > $(BEQ_COVERAGE)/coverage.list
+	$(COVERAGE_BUILDS) $(BEQ_COVERAGE)/coverage.list > $(BEQ_COVERAGE)/builds.list
+
+coverage-beq-report:
+	$(PYTHON) dv/coverage/report.py $(BEQ_COVERAGE)/runs $(BEQ_COVERAGE) dv/coverage/beq_exclusions.txt \
+	  rtl/beq_rtl.f $(COVERAGE_LIMIT) $(BEQ_COVERAGE_BUILDS)
+
+# make coverage and CI run both blocks in one pool.
+COVERAGE_SUITES += $(BEQ_COVERAGE_SUITES)
+COVERAGE_REPORT += $(BEQ_COVERAGE_REPORT)
+CI_FIRST        += beq-coverage-cases
+coverage: beq-cases beq-coverage-cases coverage-beq-lists
+ci: coverage-beq-lists
