@@ -64,7 +64,7 @@ def clamps_case(lanes, post=gen_cases.DEFAULT_POST, words=360):
     adapted = [c for c in range(post + 3) if c != adapt.MAIN] + [adapt.LEVEL, adapt.H1]
     for low, high in ((2, 3), (-3, -2), (None, None)):
         for c in adapted:
-            word = adapt.limit_reset(c) if low is None else adapt.limit_word(reset[c] + low, reset[c] + high)
+            word = adapt.limit_reset(c) if low is None else adapt.limit_word(reset[c] + low, reset[c] + high, c)
             edge = access.write(edge, "LIMIT0", word, c) + adapt_cases.APB_SPACING
         edge = access.write(edge, "COMMIT", 1) + 60
         edge = access.reads_of(edge, ("LIMIT_FLAGS", "IRQ_STATUS"))
