@@ -47,25 +47,17 @@ mkdir -p "$bin_dir" "$work"
 # COMPILE
 # Bench files carry no line coverage, which the report would drop anyway.
 # The Bataan-EQ bench inlines every test into one coroutine of many megabytes,
-# which takes the C++ compiler far longer at -O1 than the whole design. Its
-# file is moved to the list of slow classes, so it is compiled without
-# optimization.
+# which takes the C++ compiler longer at -O1 than the whole design. Its runs
+# last seconds, so that bench is compiled without optimization.
 compile() {
-  local obj=$bin_dir/obj largest
-  {
-    ${VERILATOR:-verilator} --cc --exe --main --timing --assert --coverage-line --coverage-user \
-      --timescale 1ps/1fs --x-initial unique --output-split-cfuncs 2000 \
-      -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-ZERODLY \
-      --Mdir "$obj" -o "../V$top" --top-module "$top" \
-      "$(dirname "$0")/bench.vlt" "${files[@]}" "${params[@]}" || return 1
-    if [ "$top" = beq_tb ]; then
-      largest=$(ls -S "$obj/V${top}___024root__"[0-9]*.cpp | grep -v __Slow | head -n 1)
-      largest=$(basename "${largest%.cpp}")
-      sed -i "/^  $largest \\\\\$/d" "$obj/V${top}_classes.mk"
-      echo "VM_CLASSES_SLOW += $largest" >> "$obj/V${top}_classes.mk"
-    fi
-    make -C "$obj" -f "V$top.mk" -j "${VLT_MAKE_JOBS:-2}" OPT_FAST=-O1
-  } > "$bin_dir/build.log" 2>&1
+  local optimize=-O1
+  [ "$top" = beq_tb ] && optimize=-O0
+  ${VERILATOR:-verilator} --binary --timing --assert --coverage-line --coverage-user \
+    --timescale 1ps/1fs --x-initial unique --output-split-cfuncs 2000 \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-ZERODLY \
+    -j "${VLT_MAKE_JOBS:-2}" -MAKEFLAGS "OPT_FAST=$optimize" \
+    --Mdir "$bin_dir/obj" -o "../V$top" --top-module "$top" \
+    "$(dirname "$0")/bench.vlt" "${files[@]}" "${params[@]}" > "$bin_dir/build.log" 2>&1
 }
 
 # COMPILE ONCE
