@@ -116,13 +116,22 @@ Missed targets:
   records never qualify, because every one with 100 DFE errors has a ratio
   above 1e-3.
 
+Failing runs outside the test lists:
+
+- ``irq_basic`` fails at ``LANES = 32`` in the simulator and in Verilator:
+  the clamped update of its single word raises no LIMIT event at edge
+  ``n + 12``. The test lists run it at 112 and 16 lanes, where it passes, and
+  the coverage list runs it in the 16-lane build only.
+
 Checks not yet run:
 
-- Coverage, formal proofs, the mutant rows of the adaptation and monitor
-  units and layout of Bataan-EQ follow now that the block is feature
-  complete. The mutant table was drawn before those units existed. Verilator
-  had not finished compiling the 112-lane testbench after 20 minutes, so the
-  coverage runs will need a smaller build or a longer compile.
+- Formal proofs, the mutant rows of the adaptation and monitor units and
+  layout of Bataan-EQ follow now that the block is feature complete. The
+  mutant table was drawn before those units existed.
+- Coverage of Bataan-EQ is measured with the top-level bench at 32 lanes
+  (16 in the 16-lane build), not at the full 112 lanes, whose bench Verilator
+  cannot build within a CI job. The unit benches are not part of the coverage
+  runs.
 - The MSE target is measured on the monitor's sampled lanes (one lane in 16,
   7,168 samples in a 1,024-word window), the estimate that software reads.
 - The noise-stressed channel copy and the exact partial-response rows are

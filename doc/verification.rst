@@ -164,6 +164,214 @@ the two simulators needed care:
   ``blt_top``. Random stimulus also follows Verilator's own ``$urandom``
   sequence, so the random tests see other draws than in the simulator.
 
+Bataan-EQ coverage
+------------------
+
+Bataan-EQ is measured the same way, by ``make coverage-beq`` (also part of
+``make coverage`` and CI), over the RTL of ``rtl/beq_rtl.f`` and with its own
+exclusions in ``dv/coverage/beq_exclusions.txt``. Each build has its own
+figure, and the report fails below 90% of lines or branches in any of them
+or when a cover point of the test plan is never hit.
+
+Builds and lane count
+~~~~~~~~~~~~~~~~~~~~~
+
+The testbench at 112 lanes is too large for a CI job under Verilator (the
+parser alone takes over three minutes, and the C++ compile did not end in 20
+minutes), so the top-level runs of every build except the 16-lane one use
+``LANES = 32`` (``BEQ_COVERAGE_LANES`` in the Makefile). At 32 lanes the MLSD
+has two windows and the adaptation samples two lanes a word, so every
+generate branch and loop body of the 112-lane build is present, and the
+default and 16-lane builds reach the same lines. The lane count was chosen
+from compile times at ``-O1`` with one C++ job on the shared 8-core machine:
+4.4 minutes of compiler time at 16 lanes, 5.3 at 32 and 6.7 at 48, so 48
+lanes would put every build job past six minutes.
+
+==========  ============================================  ======
+build       parameters of the runs                         lanes
+==========  ============================================  ======
+default     ``beq_default.f``                              32
+no_mlsd     ``beq_no_mlsd.f`` (``MLSD = 0``)               32
+lanes16     ``beq_lanes16.f`` (``LANES = 16``)             16
+post2       ``beq_default.f``, ``FFE_POST = 2``            32
+post8       ``beq_default.f``, ``FFE_POST = 8``            32
+==========  ============================================  ======
+
+The model writes the cases of the coverage lane count, which the test list
+does not have, into ``build/beq/coverage/cases`` (``make
+beq-coverage-cases``, ``dv/coverage/beq_cases.py``). They are the cases of the
+16-lane family (``l32_agree``, ``l32_h05``, ``l32_gap``, ``l32_random``), the
+set change, the adaptation cases of three channels in both modes, the
+adaptation scenarios (freeze, commit, limits, cold start, mode switch, gap,
+monitor, gears and coefficient reset) and the ``FFE_POST`` cases, each built
+by the model's own case builders with 32 lanes in place of 112.
+
+Three things differ from the simulator runs:
+
+- Bench files carry no line coverage (``dv/coverage/bench.vlt``).
+- The test sequence of the bench is one coroutine of about 16 MB of C++, which
+  GCC needs over six minutes for at ``-O1``. The bench is compiled without
+  optimization, because its runs last seconds.
+- Registers behind the clock gates clear only on the falling edge of the
+  synchronized reset. Verilator starts the synchronizer at 0 without an edge,
+  so every run that does not ask for a random start begins with all its
+  variables at ones (``+verilator+rand+reset+1``), and the synchronizer falls
+  when the bench asserts the reset. The ``@random_init`` runs start at random
+  as in Bataan-LT, and each passes with its seed.
+
+Runs
+~~~~
+
+``dv/coverage/beq_coverage.list`` holds 144 runs: the 16-lane runs of
+the test list as they stand, and in the other builds the directed tests of
+the test list on the cases of the coverage lane count. The channel agreement
+runs are reduced to one channel and the adaptation runs to three, because
+the other channels run the same code with other numbers. The convergence and
+gain records are left out, and so are the runs at 48 to 96 lanes and at 3, 4,
+6 and 7 post-cursor taps, which differ from the measured builds only in
+their parameters.
+
+Results
+~~~~~~~
+
+Measured by ``make coverage-beq`` on the RTL with 10-bit taps, quarter-LSB
+``L`` and limits loaded at the commit, all 144 runs passing:
+
+=========  ====  ==========================  ========================
+build      runs  lines                       branches
+=========  ====  ==========================  ========================
+default    46    697 of 697 (100.0%)         224 of 226 (99.1%)
+no_mlsd    29    602 of 609 (98.9%)          206 of 210 (98.1%)
+lanes16    51    697 of 697 (100.0%)         224 of 226 (99.1%)
+post2      9     688 of 697 (98.7%)          214 of 226 (94.7%)
+post8      9     688 of 697 (98.7%)          214 of 226 (94.7%)
+=========  ====  ==========================  ========================
+
+All 56 cover points were hit. Three functions are excluded, each called
+only for localparams (``reset_value`` and ``entry_of`` of the adaptation,
+``line_length`` of the MLSD). Every build misses the same branch of the
+adaptation: a commit of a value beyond its limit at an update of that
+coefficient that is no boundary (``early_commit`` at an update with ``U``
+above 1), which no case has yet. The build without the MLSD also misses the
+disagreement count of the monitor, which only MLSD words reach, and the
+DROP_COUNT increment, because words are dropped only at a switch away from
+the MLSD. The ``FFE_POST`` builds run nine tests each and miss the threshold
+and DROP_COUNT writes and the spaced monitor windows, which the default
+build reaches with the same code.
+
+Run time
+~~~~~~~~
+
+CI runs the five builds and 144 runs as jobs of its one pool. A run takes 0
+to 5 s (13 s for the 16-lane throughput run), 407 s in all. In one
+``make coverage-beq`` with three jobs and one C++ job each, on the 8-core
+machine shared with other work, the builds took 294 s (no_mlsd), 351 s
+(lanes16), 450 s (default), 464 s (post2) and 450 s (post8), and the whole
+target 13.7 minutes. The model writes the 32-lane cases in about 25 s with
+two jobs.
+
+Test plan
+~~~~~~~~~
+
+The cover points are SV cover properties and one covergroup in
+``dv/checkers/beq_cover.sv``, bound to ``beq_top`` by
+``dv/checkers/beq_cover_bind.sv`` and added to the coverage builds by
+``dv/coverage/beq_cover.f``. They are taken from the nets between the units,
+the APB port and two signals inside units (the update strobe of the
+adaptation and IRQ_STATUS), so a renamed one must be renamed in the bind file
+too. Hits are summed over every build.
+
+============================================  ==================================  ========
+cover point                                   taken from                          hits
+============================================  ==================================  ========
+data port in DFE mode                         mode in use, data valid             33,039
+data port in MLSD mode                        mode in use, data valid             53,354
+switch to MLSD                                mode in use                         18
+switch to DFE                                 mode in use                         57
+MODE write during a switch                    APB, switch in progress             7
+valid word dropped at a switch                output select drop                  410
+sample-valid gap ends, DFE mode               ADC valid, mode in use              29
+sample-valid gap ends, MLSD mode              ADC valid, mode in use              44
+sample-valid gap ends during a switch         ADC valid, switch in progress       6
+commit during adaptation                      coefficient loads, ADAPTING         18
+commit while frozen by the port               loads, ``adapt_freeze``, EN         12
+commit at an update, no boundary              loads, update strobe, boundary      6
+commit at a boundary                          loads, boundary                     11
+coefficient reset during adaptation           COMMIT[1], ADAPTING                 4
+LIMIT write below the live value              APB, active set                     68
+c(-2) clamped at its lower limit              clamp flags, active set, limits     29
+c(-2) clamped at its upper limit              clamp flags, active set, limits     50
+c(-1) clamped at its lower limit              clamp flags, active set, limits     792
+c(-1) clamped at its upper limit              clamp flags, active set, limits     4
+c(+1) clamped at its lower limit              clamp flags, active set, limits     758
+c(+1) clamped at its upper limit              clamp flags, active set, limits     13
+c(+2) clamped at its lower limit              clamp flags, active set, limits     89
+c(+2) clamped at its upper limit              clamp flags, active set, limits     42
+c(+3) clamped at its lower limit              clamp flags, active set, limits     40
+c(+3) clamped at its upper limit              clamp flags, active set, limits     98
+c(+4) clamped at its lower limit              clamp flags, active set, limits     36
+c(+4) clamped at its upper limit              clamp flags, active set, limits     44
+c(+5) clamped at its lower limit              clamp flags, active set, limits     94
+c(+5) clamped at its upper limit              clamp flags, active set, limits     52
+L clamped at its lower limit                  clamp flags, active set, limits     94
+L clamped at its upper limit                  clamp flags, active set, limits     1,162
+h1 clamped at its lower limit                 clamp flags, active set, limits     2,075
+h1 clamped at its upper limit                 clamp flags, active set, limits     606
+freeze by the port                            ``adapt_freeze``, EN, ADC valid     3,680
+freeze by the register (EN cleared)           EN, ADAPTING, ADC valid             2,439
+freeze by the mask                            ADAPT_MASK, ADAPTING                338
+adapting in the fast gear                     gear, ADAPTING                      23,436
+adapting in the slow gear                     gear, ADAPTING                      11,092
+gear change, fast to slow                     gear                                23
+fast gear restarted                           gear                                2
+IRQ_STATUS.SETTLED raised                     IRQ_STATUS                          43
+IRQ_STATUS.SETTLED cleared                    IRQ_STATUS                          17
+IRQ_STATUS.LIMIT raised                       IRQ_STATUS                          35
+IRQ_STATUS.LIMIT cleared                      IRQ_STATUS                          24
+IRQ_STATUS.MSE raised                         IRQ_STATUS                          44
+IRQ_STATUS.MSE cleared                        IRQ_STATUS                          13
+``irq`` raised                                ``irq``                             61
+``irq`` cleared                               ``irq``                             27
+window result, windows back to back           WINDOWS, WIN_LOG2, PERIOD_LOG2      523
+window result, period above window            WINDOWS, WIN_LOG2, PERIOD_LOG2      27
+MON_CTRL.EN falls inside a window             EN, monitor clock enable            1
+window sum above MSE_THR                      MSE, MSE_THR                        518
+window sum at or below MSE_THR                MSE, MSE_THR                        32
+DFE port with THR_EN on                       THR_EN, DFE valid                   86,129
+DFE port with THR_EN off                      THR_EN, DFE valid                   1,626
+reset asserted in mid-traffic                 ``rx_rst_n``, ADC and DFE valid     5
+============================================  ==================================  ========
+
+A commit is an edge at which the registers load any coefficient or limit
+(``beq_reg_load``), and a gap ends at the first valid word after invalid ones
+that follow a valid word. The clamp bins count a clamp flag only where the
+active value stands at the limit one edge later, which holds for every clamp
+at a commit and for every update that is also a boundary. Taps past c(+5)
+exist only in the ``FFE_POST = 8`` build and have no clamp bins.
+
+Most points are reached by the directed tests of the test list. The clamps
+of single coefficients are not: the limits case of the test list clamps five
+coefficients, so the coverage cases add ``adapt_clamps``, which sets limits
+two steps above and then two steps below the reset value of every adapted
+coefficient, each group loaded by a commit, and runs it as ``adapt_limits``
+against the model.
+
+Findings
+~~~~~~~~
+
+Every run of the coverage list passes under Verilator. Besides the three
+differences above:
+
+- The bench read every case inside each test that loads one, and Verilator
+  inlines a task at each of its calls, so the test coroutine was 32 MB of
+  C++. The case is now read by one process of the bench, in both simulators.
+- ``irq_basic`` fails at 32 lanes in the simulator as well as in Verilator
+  (the clamped update of its single word raises no LIMIT event), while it
+  passes at 112 and 16 lanes. The coverage list runs it in the 16-lane build
+  only, and the failure is listed in the known issues.
+- A covergroup bin whose value is computed from a parameter stops Verilator
+  with an internal fault, so the clamp bins are written as numbers.
+
 Formal proofs
 -------------
 
