@@ -134,16 +134,16 @@ module beq_cover #(
     windows_q <= windows;
   end
 
-  wire settled = rst_n && rst_q;
+  wire running = rst_n && rst_q;
   wire gap_end = rst_n && seen_valid && !valid_q && adc_valid;
-  wire window_done = settled && windows != windows_q;
+  wire window_done = running && windows != windows_q;
 
   // MODES AND SWITCHES
 
   c_mode_dfe : cover property (@(posedge rx_clk) rst_n && pcs_valid && !mode_in_use && !switch_busy);
   c_mode_mlsd : cover property (@(posedge rx_clk) rst_n && pcs_valid && mode_in_use && !switch_busy);
-  c_switch_to_mlsd : cover property (@(posedge rx_clk) settled && mode_in_use && !mode_q);
-  c_switch_to_dfe : cover property (@(posedge rx_clk) settled && !mode_in_use && mode_q);
+  c_switch_to_mlsd : cover property (@(posedge rx_clk) running && mode_in_use && !mode_q);
+  c_switch_to_dfe : cover property (@(posedge rx_clk) running && !mode_in_use && mode_q);
   c_mode_write_in_switch : cover property (@(posedge rx_clk) rst_n && write_mode && switch_busy);
   c_word_dropped : cover property (@(posedge rx_clk) rst_n && drop_word);
 
@@ -213,31 +213,31 @@ module beq_cover #(
   c_freeze_mask : cover property (@(posedge rx_clk) rst_n && adapting && (|mask));
   c_gear_fast : cover property (@(posedge rx_clk) rst_n && adapting && !slow_gear);
   c_gear_slow : cover property (@(posedge rx_clk) rst_n && adapting && slow_gear);
-  c_gear_to_slow : cover property (@(posedge rx_clk) settled && slow_gear && !slow_q);
-  c_gear_restart : cover property (@(posedge rx_clk) settled && !slow_gear && slow_q);
+  c_gear_to_slow : cover property (@(posedge rx_clk) running && slow_gear && !slow_q);
+  c_gear_restart : cover property (@(posedge rx_clk) running && !slow_gear && slow_q);
 
   // INTERRUPTS
 
-  c_irq_settled_raised : cover property (@(posedge rx_clk) settled && irq_status[BEQ_IRQ_SETTLED] &&
+  c_irq_settled_raised : cover property (@(posedge rx_clk) running && irq_status[BEQ_IRQ_SETTLED] &&
       !irq_status_q[BEQ_IRQ_SETTLED]);
-  c_irq_settled_cleared : cover property (@(posedge rx_clk) settled && !irq_status[BEQ_IRQ_SETTLED] &&
+  c_irq_settled_cleared : cover property (@(posedge rx_clk) running && !irq_status[BEQ_IRQ_SETTLED] &&
       irq_status_q[BEQ_IRQ_SETTLED]);
-  c_irq_limit_raised : cover property (@(posedge rx_clk) settled && irq_status[BEQ_IRQ_LIMIT] &&
+  c_irq_limit_raised : cover property (@(posedge rx_clk) running && irq_status[BEQ_IRQ_LIMIT] &&
       !irq_status_q[BEQ_IRQ_LIMIT]);
-  c_irq_limit_cleared : cover property (@(posedge rx_clk) settled && !irq_status[BEQ_IRQ_LIMIT] &&
+  c_irq_limit_cleared : cover property (@(posedge rx_clk) running && !irq_status[BEQ_IRQ_LIMIT] &&
       irq_status_q[BEQ_IRQ_LIMIT]);
-  c_irq_mse_raised : cover property (@(posedge rx_clk) settled && irq_status[BEQ_IRQ_MSE] &&
+  c_irq_mse_raised : cover property (@(posedge rx_clk) running && irq_status[BEQ_IRQ_MSE] &&
       !irq_status_q[BEQ_IRQ_MSE]);
-  c_irq_mse_cleared : cover property (@(posedge rx_clk) settled && !irq_status[BEQ_IRQ_MSE] &&
+  c_irq_mse_cleared : cover property (@(posedge rx_clk) running && !irq_status[BEQ_IRQ_MSE] &&
       irq_status_q[BEQ_IRQ_MSE]);
-  c_irq_line_raised : cover property (@(posedge rx_clk) settled && irq && !irq_q);
-  c_irq_line_cleared : cover property (@(posedge rx_clk) settled && !irq && irq_q);
+  c_irq_line_raised : cover property (@(posedge rx_clk) running && irq && !irq_q);
+  c_irq_line_cleared : cover property (@(posedge rx_clk) running && !irq && irq_q);
 
   // MONITOR WINDOWS
 
   c_window_back_to_back : cover property (@(posedge rx_clk) window_done && period_log2 <= win_log2);
   c_window_spaced : cover property (@(posedge rx_clk) window_done && period_log2 > win_log2);
-  c_window_cut : cover property (@(posedge rx_clk) settled && !mon_enable && mon_enable_q && mon_gate);
+  c_window_cut : cover property (@(posedge rx_clk) running && !mon_enable && mon_enable_q && mon_gate);
   c_mse_above : cover property (@(posedge rx_clk) window_done && mse > mse_threshold);
   c_mse_not_above : cover property (@(posedge rx_clk) window_done && mse <= mse_threshold);
 
