@@ -100,6 +100,7 @@ module beq_top #(
   wire [      BEQ_FAST_W-1:0] beq_reg_fast_sets;
   wire                        beq_reg_gear_restart;
   wire [           NCOEF-1:0] beq_reg_mask;
+  wire [           NCOEF-1:0] beq_reg_mask_next;
   wire [BEQ_COEF_W*NCOEF-1:0] beq_reg_limit_lower;
   wire [BEQ_COEF_W*NCOEF-1:0] beq_reg_limit_upper;
   wire [BEQ_COEF_W*NCOEF-1:0] beq_reg_next_lower;
@@ -267,6 +268,7 @@ module beq_top #(
       .fast_sets   (beq_reg_fast_sets),
       .gear_restart(beq_reg_gear_restart),
       .mask        (beq_reg_mask),
+      .mask_next   (beq_reg_mask_next),
       .limit_lower (beq_reg_limit_lower),
       .limit_upper (beq_reg_limit_upper),
       .next_lower  (beq_reg_next_lower),
@@ -306,7 +308,6 @@ module beq_top #(
       .settle_sets  (beq_reg_settle_sets),
       .dfe_dec      (dfe_dec),
       .dfe_valid    (dfe_valid),
-      .dfe_phase    (beq_dfe_phase),
       .dfe_prior    (beq_dfe_prior),
       .dfe_sample_y (beq_dfe_sample_y),
       .dfe_level    (beq_dfe_level),
@@ -354,6 +355,7 @@ module beq_top #(
       .fast_sets    (beq_reg_fast_sets),
       .gear_restart (beq_reg_gear_restart),
       .mask         (beq_reg_mask),
+      .mask_next    (beq_reg_mask_next),
       .limit_lower  (beq_reg_limit_lower),
       .limit_upper  (beq_reg_limit_upper),
       .next_lower   (beq_reg_next_lower),
