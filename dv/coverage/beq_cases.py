@@ -18,6 +18,8 @@ SCENARIOS = {
     "adapt_monitor": adapt_cases.monitor_case,
     "adapt_gear": adapt_cases.gear_case,
     "adapt_reset_coef": adapt_cases.reset_coef_case,
+    "adapt_limit_below": adapt_cases.limit_below_case,
+    "adapt_commit_beyond": adapt_cases.commit_beyond_case,
 }
 NOISY = ("adapt_mode_switch", "adapt_monitor")
 ADAPT_CHANNELS = (3, 5, 11)
