@@ -20,6 +20,7 @@ SCENARIOS = {
     "adapt_reset_coef": adapt_cases.reset_coef_case,
     "adapt_limit_below": adapt_cases.limit_below_case,
     "adapt_commit_beyond": adapt_cases.commit_beyond_case,
+    "adapt_commit_beyond_update": adapt_cases.commit_beyond_update_case,
 }
 NOISY = ("adapt_mode_switch", "adapt_monitor")
 ADAPT_CHANNELS = (3, 5, 11)
