@@ -67,12 +67,27 @@ Open design issues:
   second update after it. The rule keeps the late APB strobe out of the step
   shift, which missed the clock by 47.6 ps at full size when the update took
   the gear of its own edge.
-- The adaptation's clock-gate enables feed back from registers behind the
-  same gate (the flags of the words in flight), and the monitor's likewise.
-  The elaboration check of synthesis reports them as a clock that reads
-  registers of its own edge. The gate can close only once the flags are
-  empty and reopens from ungated logic, so the loop is safe, but it is
-  reported and not waived.
+- ``h1`` held at a limit instead of by its mask bit leaves ``c(+1)`` on the
+  residual regressor, whose fixed point then differs from the MMSE for the
+  held ``h1`` (design review EQ-10, 3.8 dB in the reviewer's case). The
+  proposed fix selects the plain regressor also while ``h1`` sits at a limit
+  and its update points beyond it, and changes the specification, the model
+  and the adaptation unit. Until then software should hold ``h1`` by its
+  mask bit, not by its limits.
+- On the first valid word after reset or after invalid words, lane 0's
+  residual is ``3L`` instead of the zero of the plain regressor (design review
+  EQ-13). It adds one biased lane to one update in 16 phases after each gap.
+- The clock-gate enables of the adaptation and the monitor come from
+  registers outside their gates, but the elaboration check of synthesis
+  still reports every register that feeds a gate enable. The 15 reports are
+  waived with their reason in ``tools/``.
+- ``rtl/beq_adapt.v`` holds about 720 lines of logic, more than the 600 past
+  which a unit is split. The integrator of one coefficient would make a unit
+  of its own.
+- The 16-lane synthesis before layout reported a path of the ``c(+1)``
+  residual step near the clock in one run with two threads (-81.8 ps) that
+  the team script's runs did not show (``make pnr-beq``: +13.6 ps before
+  layout, +439.3 ps after). The step has the least margin of the block.
 
 Missed targets:
 
@@ -84,7 +99,7 @@ Missed targets:
   results). The tests ``gain_ch10`` to ``gain_ch12`` and ``gain_h05_ch08`` to
   ``gain_h05_ch12`` check the target and are marked ``xfail``. The ch07
   record with ``h1`` written as 0.5 has 102 DFE errors at the present
-  formats and no test yet. The channels
+  formats and no gain test yet. The channels
   carry almost no ISI after the partner's best preset, so a post-cursor in
   the target is made by the FFE and colours the noise like the target. A
   detector that whitens the noise (noise-predictive metrics) or a channel
@@ -98,7 +113,9 @@ Missed targets:
   of 1/64 and the sign-sign update, and ``gain_adapt_ch10`` with taps of
   1/256 before the residual update of ``c(+1)``. All three fail now: the ch09
   record gives 98 DFE errors, fewer than the 100 that the test needs, and
-  ch10 and ch12 miss.
+  ch10 and ch12 miss. The RTL equals the model on all three records, which
+  come from fixed seeds and are not chosen again by their outcome, so the
+  three tests are marked ``xfail``.
   With ``h1`` written as 0.5 and masked, the MLSD makes more errors than the
   DFE on every record with 100 or more DFE errors (``gain_adapt_h05_ch07`` to
   ``gain_adapt_h05_ch12``, ``xfail``). The other channels' records hold
@@ -138,22 +155,36 @@ Missed targets:
   records never qualify, because every one with 100 DFE errors has a ratio
   above 1e-3.
 
-Failing runs outside the test lists:
-
-- ``irq_basic`` fails at ``LANES = 32`` in the simulator and in Verilator:
-  the clamped update of its single word raises no LIMIT event at edge
-  ``n + 12``. The test lists run it at 112 and 16 lanes, where it passes, and
-  the coverage list runs it in the 16-lane build only.
+- The MLSD targets are rounded to whole y LSBs. The specification allows
+  that only where the model shows the gain and loss figures unchanged. The
+  loss is unchanged (the MLSD equals the whole-record Viterbi on every record
+  with either target), but the MLSD errors on the stressed records move by
+  0.4% to 1.0%, and of the 10 stressed records that qualify for the gain
+  target 7 miss "at most the DFE's errors" with the rounded target against 5
+  with the quarter-LSB one. The model has both targets
+  (``Metric(rounded=False)``); the quarter-LSB target in the MLSD is not yet
+  built.
 
 Checks not yet run:
 
-- Formal proofs, the mutant rows of the adaptation and monitor units and
-  layout of Bataan-EQ follow now that the block is feature complete. The
-  mutant table was drawn before those units existed.
+- Two of the four Bataan-EQ properties are proved (output select and DFE).
+  That every coefficient set in use lies within the limits in force for it
+  (EQ-08), and that a set is never split across a word in the FFE and the
+  MLSD or between a commit and an update, are checked by the bound checker
+  in every top-level test but not proved formally. The DFE proof leaves out
+  the error signs and error bits, whose induction did not finish in 15
+  minutes; the DFE checker compares the error signs in simulation.
+- Mutant E30 of the Bataan-EQ table stays waived: its proof of one ACS step
+  under a common metric offset did not finish, and no test can catch it
+  because the decisions do not change.
 - Coverage of Bataan-EQ is measured with the top-level bench at 32 lanes
   (16 in the 16-lane build), not at the full 112 lanes, whose bench Verilator
   cannot build within a CI job. The unit benches are not part of the coverage
-  runs.
+  runs. The one branch that no build reaches (a commit beyond a limit at an
+  update that is no boundary with ``U`` above 1) is listed in the
+  verification notes.
+- The full-size block is synthesized and timed (``make synth-beq``) but only
+  the 16-lane build is laid out.
 - The MSE target is measured on the monitor's sampled lanes (one lane in 16,
   7,168 samples in a 1,024-word window), the estimate that software reads.
 - The noise-stressed channel copy and the exact partial-response rows are
@@ -164,6 +195,5 @@ Checks not yet run:
   standard deviation of about 0.27 of the main cursor, so with the peak
   alone at full scale many samples of the outer levels would clip.
 - The gain figures of the receiver-ISI copy come from the model alone. The
-  RTL runs 400 words of each of its 24 records (``rx_isi_*``), which checks
-  agreement, not the gain. These tests had not yet run when the table was
-  made.
+  RTL runs 400 words of each of its 24 records in both modes (``rx_isi_*``),
+  which checks agreement, not the gain.
