@@ -203,8 +203,9 @@ beq-coverage-cases``, ``dv/coverage/beq_cases.py``). They are the cases of the
 16-lane family (``l32_agree``, ``l32_h05``, ``l32_gap``, ``l32_random``), the
 set change, the adaptation cases of three channels in both modes, the
 adaptation scenarios (freeze, commit, limits, cold start, mode switch, gap,
-monitor, gears, coefficient reset, a limit written below the live value and
-a commit beyond the limits) and the ``FFE_POST`` cases, each built by the
+monitor, gears, coefficient reset, a limit written below the live value, a
+commit beyond the limits and the same at updates that are no boundaries) and
+the ``FFE_POST`` cases, each built by the
 model's own case builders with 32 lanes in place of 112.
 
 Three things differ from the simulator runs:
@@ -223,7 +224,7 @@ Three things differ from the simulator runs:
 Runs
 ~~~~
 
-``dv/coverage/beq_coverage.list`` holds 146 runs: the 16-lane runs of
+``dv/coverage/beq_coverage.list`` holds 147 runs: the 16-lane runs of
 the test list as they stand, and in the other builds the directed tests of
 the test list on the cases of the coverage lane count. The channel agreement
 runs are reduced to one channel and the adaptation runs to three, because
@@ -236,25 +237,27 @@ Results
 ~~~~~~~
 
 Measured by ``make coverage-beq`` on the RTL with 10-bit taps, quarter-LSB
-``L``, limits loaded at the commit and the residual step of c(+1), all 146
+``L``, limits loaded at the commit and the residual step of c(+1), all 147
 runs passing:
 
 =========  ====  ==========================  ========================
 build      runs  lines                       branches
 =========  ====  ==========================  ========================
-default    48    722 of 722 (100.0%)         230 of 232 (99.1%)
-no_mlsd    29    627 of 634 (98.9%)          212 of 216 (98.1%)
-lanes16    51    722 of 722 (100.0%)         230 of 232 (99.1%)
-post2      9     713 of 722 (98.8%)          217 of 232 (93.5%)
-post8      9     713 of 722 (98.8%)          217 of 232 (93.5%)
+default    49    727 of 727 (100.0%)         232 of 234 (99.1%)
+no_mlsd    29    632 of 639 (98.9%)          214 of 218 (98.2%)
+lanes16    51    727 of 727 (100.0%)         232 of 234 (99.1%)
+post2      9     718 of 727 (98.8%)          218 of 234 (93.2%)
+post8      9     718 of 727 (98.8%)          218 of 234 (93.2%)
 =========  ====  ==========================  ========================
 
 All 56 cover points were hit. Three functions are excluded, each called
 only for localparams (``reset_value`` and ``entry_of`` of the adaptation,
 ``line_length`` of the MLSD). Every build misses the same branch of the
-adaptation: a commit of a value beyond its limit at an update of that
+adaptation: a commit that loads new limits, but no new value, for a
+coefficient whose held value lies outside them, at an update of that
 coefficient that is no boundary (``early_commit`` at an update with ``U``
-above 1), which no case has yet. The build without the MLSD also misses the
+above 1). The commits beyond the limits at such updates write the value too,
+which takes the load branch instead, so no case reaches it yet. The build without the MLSD also misses the
 disagreement count of the monitor, which only MLSD words reach, and the
 DROP_COUNT increment, because words are dropped only at a switch away from
 the MLSD. The ``FFE_POST`` builds run nine tests each and miss the threshold
@@ -264,13 +267,14 @@ step of c(+1), which the default build reaches with the same code.
 Run time
 ~~~~~~~~
 
-CI runs the five builds and 146 runs as jobs of its one pool. A run takes 0
-to 6 s, 255 s in all with three jobs. In one ``make coverage-beq`` with three
+CI runs the five builds and 147 runs as jobs of its one pool. A run takes 0
+to 6 s, 379 s in all with three jobs. In one ``make coverage-beq`` with three
 jobs of one C++ job each, on the 8-core machine shared with other work, the
 builds took 294 s (no_mlsd), 351 s (lanes16), 450 s (default), 464 s (post2)
 and 450 s (post8), and the whole target 13.7 minutes. That run was on the
 RTL before the residual step of c(+1). On the final RTL, with the machine
-more loaded, the default build took 414 s and the post2 build 611 s. The
+more loaded (load average about 30), each build took 3 to 7 minutes with one
+C++ job. The
 model writes the 32-lane cases in about 25 s with two jobs.
 
 Test plan
@@ -288,7 +292,7 @@ too. Hits are summed over every build.
 cover point                                   taken from                          hits
 ============================================  ==================================  ========
 data port in DFE mode                         mode in use, data valid             33,039
-data port in MLSD mode                        mode in use, data valid             53,974
+data port in MLSD mode                        mode in use, data valid             54,274
 switch to MLSD                                mode in use                         18
 switch to DFE                                 mode in use                         57
 MODE write during a switch                    APB, switch in progress             7
@@ -296,9 +300,9 @@ valid word dropped at a switch                output select drop                
 sample-valid gap ends, DFE mode               ADC valid, mode in use              29
 sample-valid gap ends, MLSD mode              ADC valid, mode in use              44
 sample-valid gap ends during a switch         ADC valid, switch in progress       6
-commit during adaptation                      coefficient loads, ADAPTING         20
+commit during adaptation                      coefficient loads, ADAPTING         22
 commit while frozen by the port               loads, ``adapt_freeze``, EN         12
-commit at an update, no boundary              loads, update strobe, boundary      6
+commit at an update, no boundary              loads, update strobe, boundary      8
 commit at a boundary                          loads, boundary                     13
 coefficient reset during adaptation           COMMIT[1], ADAPTING                 4
 LIMIT write below the live value              APB, active set                     68
@@ -307,7 +311,7 @@ c(-2) clamped at its upper limit              clamp flags, active set, limits   
 c(-1) clamped at its lower limit              clamp flags, active set, limits     843
 c(-1) clamped at its upper limit              clamp flags, active set, limits     20
 c(+1) clamped at its lower limit              clamp flags, active set, limits     765
-c(+1) clamped at its upper limit              clamp flags, active set, limits     72
+c(+1) clamped at its upper limit              clamp flags, active set, limits     83
 c(+2) clamped at its lower limit              clamp flags, active set, limits     77
 c(+2) clamped at its upper limit              clamp flags, active set, limits     50
 c(+3) clamped at its lower limit              clamp flags, active set, limits     50
@@ -317,30 +321,30 @@ c(+4) clamped at its upper limit              clamp flags, active set, limits   
 c(+5) clamped at its lower limit              clamp flags, active set, limits     104
 c(+5) clamped at its upper limit              clamp flags, active set, limits     66
 L clamped at its lower limit                  clamp flags, active set, limits     104
-L clamped at its upper limit                  clamp flags, active set, limits     657
+L clamped at its upper limit                  clamp flags, active set, limits     658
 h1 clamped at its lower limit                 clamp flags, active set, limits     2,081
 h1 clamped at its upper limit                 clamp flags, active set, limits     379
 freeze by the port                            ``adapt_freeze``, EN, ADC valid     3,680
 freeze by the register (EN cleared)           EN, ADAPTING, ADC valid             2,439
 freeze by the mask                            ADAPT_MASK, ADAPTING                440
-adapting in the fast gear                     gear, ADAPTING                      24,240
+adapting in the fast gear                     gear, ADAPTING                      24,632
 adapting in the slow gear                     gear, ADAPTING                      11,092
 gear change, fast to slow                     gear                                23
 fast gear restarted                           gear                                2
 IRQ_STATUS.SETTLED raised                     IRQ_STATUS                          32
 IRQ_STATUS.SETTLED cleared                    IRQ_STATUS                          12
-IRQ_STATUS.LIMIT raised                       IRQ_STATUS                          38
-IRQ_STATUS.LIMIT cleared                      IRQ_STATUS                          25
-IRQ_STATUS.MSE raised                         IRQ_STATUS                          46
+IRQ_STATUS.LIMIT raised                       IRQ_STATUS                          40
+IRQ_STATUS.LIMIT cleared                      IRQ_STATUS                          26
+IRQ_STATUS.MSE raised                         IRQ_STATUS                          47
 IRQ_STATUS.MSE cleared                        IRQ_STATUS                          13
-``irq`` raised                                ``irq``                             64
-``irq`` cleared                               ``irq``                             28
-window result, windows back to back           WINDOWS, WIN_LOG2, PERIOD_LOG2      542
+``irq`` raised                                ``irq``                             66
+``irq`` cleared                               ``irq``                             29
+window result, windows back to back           WINDOWS, WIN_LOG2, PERIOD_LOG2      551
 window result, period above window            WINDOWS, WIN_LOG2, PERIOD_LOG2      27
 MON_CTRL.EN falls inside a window             EN, monitor clock enable            1
-window sum above MSE_THR                      MSE, MSE_THR                        537
+window sum above MSE_THR                      MSE, MSE_THR                        546
 window sum at or below MSE_THR                MSE, MSE_THR                        32
-DFE port with THR_EN on                       THR_EN, DFE valid                   86,749
+DFE port with THR_EN on                       THR_EN, DFE valid                   87,049
 DFE port with THR_EN off                      THR_EN, DFE valid                   1,626
 reset asserted in mid-traffic                 ``rx_rst_n``, ADC and DFE valid     5
 ============================================  ==================================  ========
