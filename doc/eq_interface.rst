@@ -289,9 +289,10 @@ old metric of ``p`` plus the branch metric, and ties go to the smallest
 window ends in the state of smallest metric, ties going to the smallest
 state, and the decisions of the block are the states of that state's
 surviving path at steps 8 to 23. Survivors are kept by register exchange,
-and the metrics are held modulo 4,096. Two candidates of one step never
-differ by more than 1,984, so the sign of their 12-bit difference decides
-every compare as the full values would.
+and the metrics are held modulo 1,024. A surviving metric is never more than
+one branch metric (248) above the smallest, so two candidates of one step
+never differ by more than 496, and the sign of their 10-bit difference
+decides every compare as the full values would.
 The y values of the words before the first word after reset are 0.
 
 The whole-record Viterbi that the targets name uses the same branch metric,
