@@ -104,7 +104,12 @@ BEQ = {
         "dfe": ["rtl/beq_dfe.v", "rtl/beq_dfe_prefix.v"],
         "mlsd": ["rtl/beq_mlsd.v", "rtl/beq_mlsd_branch.v", "rtl/beq_acs.v"],
         "out": ["rtl/beq_out.v"],
-        "regs": ["rtl/beq_regs.v", "rtl/beq_regs_coef.v", "rtl/beq_top.v"],
+        # The coefficient registers were part of regs until the adaptation
+        # draw, which took them as a unit of their own.
+        "regs": ["rtl/beq_regs.v", "rtl/beq_top.v"],
+        "adapt": ["rtl/beq_adapt.v"],
+        "monitor": ["rtl/beq_monitor.v"],
+        "coef": ["rtl/beq_regs_coef.v"],
     },
     "SHARES": {
         "ffe": (2, 4),
@@ -112,11 +117,17 @@ BEQ = {
         "mlsd": (3, 5),
         "out": (4, 1),
         "regs": (3, 1),
+        "adapt": (2, 3),
+        "monitor": (2, 1),
+        "coef": (1, 1),
     },
     "DRAWS": [["ffe", "dfe", "mlsd", "out", "regs"]],
     # E19 and E21 did not build and left the table. E01, E08, E09 and E14
-    # lost their lines when the registers and the DFE took the adaptation in.
-    "REFILLS": [("refill-1", ["ffe", "mlsd"], 31), ("refill-2", ["dfe", "regs"], 33)],
+    # lost their lines when the registers and the DFE took the adaptation in,
+    # and E33 lost its line when the limits in force moved into flops loaded
+    # at the commit.
+    "REFILLS": [("refill-1", ["ffe", "mlsd"], 31), ("refill-2", ["dfe", "regs"], 33),
+                ("refill-3", ["regs"], 37)],
     "TESTS": {
         "rtl/beq_ffe.v": "beq_ffe",
         "rtl/beq_adder_tree.v": "beq_ffe",
