@@ -121,7 +121,7 @@ BEQ = {
         "monitor": (2, 1),
         "coef": (1, 1),
     },
-    "DRAWS": [["ffe", "dfe", "mlsd", "out", "regs"]],
+    "DRAWS": [["ffe", "dfe", "mlsd", "out", "regs"], ["adapt", "monitor", "coef"]],
     # E19 and E21 did not build and left the table. E01, E08, E09 and E14
     # lost their lines when the registers and the DFE took the adaptation in,
     # and E33 lost its line when the limits in force moved into flops loaded
@@ -138,6 +138,8 @@ BEQ = {
         "rtl/beq_acs.v": "beq_mlsd",
         "rtl/beq_out.v": "mode_switch",
         "rtl/beq_regs.v": "reg_adapt_reset",
+        "rtl/beq_adapt.v": "beq_adapt",
+        "rtl/beq_monitor.v": "beq_monitor",
         "rtl/beq_regs_coef.v": "adapt_commit",
         "rtl/beq_top.v": "agree_ch07",
     },
