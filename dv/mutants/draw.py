@@ -146,6 +146,7 @@ BEQ = {
     "ROW_TESTS": {
         "E24": "agree_ch01/201",  # data port of the build without the MLSD
         "E33": "adapt_limits",  # upper limits are reached only there
+        "E47": "adapt_limits",  # limits written and committed
     },
 }
 

@@ -1,0 +1,38 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+# The adaptation reads no mask bit of the main tap. The port is split into
+# single bits so that the check can name the main tap's bit alone, and the
+# check fails if any cell is left on it.
+read_verilog -Iinclude blt_clock_gate.v beq_adapt.v
+hierarchy -top beq_adapt
+proc
+flatten
+opt_clean
+splitnets -ports -format _
+opt_clean
+select -assert-none w:mask_2 %co1 w:mask_2 %d
+select -assert-min 1 w:mask_3 %co1 w:mask_3 %d
+design -reset
+
+read_verilog -Iinclude gold_beq_regs_coef.v
+rename beq_regs_coef beq_regs_coef_gold
+read_verilog -Iinclude beq_regs_coef.v
+read_verilog -formal -Iinclude e38_main_mask.sv
+prep -flatten -top e38_main_mask
+opt -full
+opt_merge -share_all
+setundef -zero
+opt -fast
+
+[files]
+gold_beq_regs_coef.v gold/beq_regs_coef.v
+rtl/beq_regs_coef.v
+rtl/beq_adapt.v
+rtl/blt_clock_gate.v
+rtl/include
+dv/mutants/proof/e38_main_mask.sv
