@@ -213,89 +213,129 @@ Bataan-EQ
 ---------
 
 Bataan-EQ has its own table of deliberate test bugs,
-``dv/mutants/beq_mutants.tsv``, drawn once over its units with the same
+``dv/mutants/beq_mutants.tsv``, drawn over its units with the same
 operators and rules. Like the Bataan-LT rows, every fault is applied only to
 a copy of the RTL under ``build/beq/mutants/`` and never to the product.
 ``make mutants-beq`` generates the cases and runs the table against the unit
-and top-level test lists of the block.
+and top-level test lists of the block. CI runs the table as one job of its
+pool (``mutants-beq-table``), after the cases have been written.
 
-The draw gave 30 rows, E01 to E30. E19 and E21 did not build and left the
-table, and the refill draw added E31 and E32 in the same units. When the
-registers and the DFE took the adaptation in, the lines of E01, E08, E09 and
-E14 were gone, and a second refill drew E33 to E36 in the same units. The
-table was drawn before the adaptation and monitor units existed, so none of
-its rows lies in them.
+Draws
+~~~~~
 
-==============================  =======  ====  =====
-unit                            control  data  total
-==============================  =======  ====  =====
-FFE and adder tree              2        4     6
-DFE and prefix                  3        4     7
-MLSD, branch and ACS            3        5     8
-output select                   4        1     5
-registers and top               3        1     4
-total                           15       15    30
-==============================  =======  ====  =====
+The first draw gave 30 rows, E01 to E30, over the datapath, the output
+select and the registers. E19 and E21 did not build and left the table, and
+refill-1 added E31 and E32 in the same units. When the registers and the DFE
+took the adaptation in, the lines of E01, E08, E09 and E14 were gone, and
+refill-2 drew E33 to E36 in the same units.
+
+The new coefficient formats (taps of 1/256, L and P in quarter y LSBs) and
+the limits in force, which are now flops loaded from their shadows at the
+commit, removed the line of E33. It left the table with ``draw.py --drop-gone``,
+and refill-3 drew E37 in its place, a data row of the registers. Every other
+row still finds its line, and the runner follows the lines that moved.
+
+The second draw added ten rows, E38 to E47, over the units that the first one
+did not reach: the adaptation, the monitor and the coefficient registers.
+The coefficient registers were drawn as the ``coef`` unit and left the
+``regs`` unit at this draw, and no line that a row already held was offered.
+Their shares give five control and five data rows, weighted by the lines of
+logic of each unit.
+
+==============================  =======  ====  =====  ==========================
+unit                            control  data  total  draw
+==============================  =======  ====  =====  ==========================
+FFE and adder tree              2        4     6      1, refill-1
+DFE and prefix                  3        4     7      1, refill-2
+MLSD, branch and ACS            3        5     8      1, refill-1
+output select                   4        1     5      1
+registers and top               3        1     4      1, refill-2, refill-3
+adaptation                      2        3     5      2
+monitor                         2        1     3      2
+coefficient registers           1        1     2      2
+total                           20       20    40
+==============================  =======  ====  =====  ==========================
 
 Results
 ~~~~~~~
 
-====  =====  ==========================  =======  ===============  ==========
-id    unit   line (as drawn)             class    test             result
-====  =====  ==========================  =======  ===============  ==========
-E02   regs   beq_top.v:54                control  agree_ch07       waived
-E03   ffe    beq_ffe.v:181               data     beq_ffe          killed
-E04   mlsd   beq_acs.v:80                data     beq_mlsd         equivalent
-E05   mlsd   beq_mlsd.v:130              data     beq_mlsd         killed
-E06   dfe    beq_dfe.v:36                data     beq_dfe          equivalent
-E07   ffe    beq_ffe.v:69                control  beq_ffe          killed
-E10   mlsd   beq_mlsd_branch.v:39        data     beq_mlsd         equivalent
-E11   dfe    beq_dfe.v:126               data     beq_dfe          killed
-E12   dfe    beq_dfe.v:186               data     beq_dfe          killed
-E13   ffe    beq_ffe.v:86                data     beq_ffe          killed
-E15   mlsd   beq_mlsd.v:244              data     beq_mlsd         killed
-E16   ffe    beq_adder_tree.v:75         data     beq_ffe          killed
-E17   mlsd   beq_mlsd.v:242              data     beq_mlsd         killed
-E18   out    beq_out.v:59                control  mode_switch      killed
-E20   out    beq_out.v:150               data     mode_switch      killed
-E22   dfe    beq_dfe.v:129               data     beq_dfe          killed
-E23   dfe    beq_dfe.v:141               control  beq_dfe          killed
-E24   out    beq_out.v:134               control  agree_ch01/201   killed
-E25   out    beq_out.v:75                control  mode_switch      killed
-E26   mlsd   beq_mlsd.v:63               control  beq_mlsd         killed
-E27   out    beq_out.v:114               control  mode_switch      killed
-E28   ffe    beq_adder_tree.v:74         control  beq_ffe          killed
-E29   dfe    beq_dfe.v:193               control  beq_dfe          killed
-E30   mlsd   beq_mlsd.v:185              control  beq_mlsd         waived
-E31   mlsd   beq_mlsd.v:227              control  beq_mlsd         killed
-E32   ffe    beq_ffe.v:72                data     beq_ffe          killed
-E33   regs   beq_regs_coef.v:131         data     adapt_limits     killed
-E34   regs   beq_regs.v:150              control  reg_adapt_reset  killed
-E35   regs   beq_regs.v:308              control  reg_adapt_reset  killed
-E36   dfe    beq_dfe.v:264               control  beq_dfe          killed
-====  =====  ==========================  =======  ===============  ==========
+The whole table was run with ``make mutants-beq-table`` on the RTL with the
+new coefficient formats, the sign-error adaptation and the limits clamped at
+the commit. With ``JOBS=3`` the whole table, baselines and proofs included,
+took 309 s.
 
-The run ends with 25 rows killed, three proved equivalent and two waived.
+====  =======  ==========================  =======  ===============  ==========
+id    unit     line (as drawn)             class    test             result
+====  =======  ==========================  =======  ===============  ==========
+E02   regs     beq_top.v:54                control  agree_ch07       waived
+E03   ffe      beq_ffe.v:181               data     beq_ffe          killed
+E04   mlsd     beq_acs.v:80                data     beq_mlsd         equivalent
+E05   mlsd     beq_mlsd.v:130              data     beq_mlsd         killed
+E06   dfe      beq_dfe.v:36                data     beq_dfe          equivalent
+E07   ffe      beq_ffe.v:69                control  beq_ffe          killed
+E10   mlsd     beq_mlsd_branch.v:39        data     beq_mlsd         equivalent
+E11   dfe      beq_dfe.v:126               data     beq_dfe          killed
+E12   dfe      beq_dfe.v:186               data     beq_dfe          killed
+E13   ffe      beq_ffe.v:86                data     beq_ffe          killed
+E15   mlsd     beq_mlsd.v:244              data     beq_mlsd         killed
+E16   ffe      beq_adder_tree.v:75         data     beq_ffe          killed
+E17   mlsd     beq_mlsd.v:242              data     beq_mlsd         killed
+E18   out      beq_out.v:59                control  mode_switch      killed
+E20   out      beq_out.v:150               data     mode_switch      killed
+E22   dfe      beq_dfe.v:129               data     beq_dfe          killed
+E23   dfe      beq_dfe.v:141               control  beq_dfe          killed
+E24   out      beq_out.v:134               control  agree_ch01/201   killed
+E25   out      beq_out.v:75                control  mode_switch      killed
+E26   mlsd     beq_mlsd.v:63               control  beq_mlsd         killed
+E27   out      beq_out.v:114               control  mode_switch      killed
+E28   ffe      beq_adder_tree.v:74         control  beq_ffe          killed
+E29   dfe      beq_dfe.v:193               control  beq_dfe          killed
+E30   mlsd     beq_mlsd.v:185              control  beq_mlsd         waived
+E31   mlsd     beq_mlsd.v:227              control  beq_mlsd         killed
+E32   ffe      beq_ffe.v:72                data     beq_ffe          killed
+E34   regs     beq_regs.v:150              control  reg_adapt_reset  killed
+E35   regs     beq_regs.v:308              control  reg_adapt_reset  killed
+E36   dfe      beq_dfe.v:264               control  beq_dfe          killed
+E37   regs     beq_regs.v:435              data     reg_adapt_reset  killed
+E38   coef     beq_regs_coef.v:155         data     adapt_commit     equivalent
+E39   monitor  beq_monitor.v:326           control  beq_monitor      killed
+E40   monitor  beq_monitor.v:302           control  beq_monitor      killed
+E41   adapt    beq_adapt.v:623             data     beq_adapt        killed
+E42   adapt    beq_adapt.v:324             data     beq_adapt        killed
+E43   adapt    beq_adapt.v:334             data     beq_adapt        killed
+E44   monitor  beq_monitor.v:143           data     beq_monitor      killed
+E45   adapt    beq_adapt.v:730             control  beq_adapt        killed
+E46   adapt    beq_adapt.v:609             control  beq_adapt        killed
+E47   coef     beq_regs_coef.v:197         control  adapt_limits     killed
+====  =======  ==========================  =======  ===============  ==========
+
+The run ends with 34 rows killed, four proved equivalent and two waived.
 
 - E24 stops the data valid of the build without the MLSD. Its test is a line
   of that build, because ``mode_switch`` runs the default build.
+- E47 loads the limits in force at a commit only when no limit was written.
+  It survived ``adapt_commit``, which writes no limit, and is caught by
+  ``adapt_limits``, which writes limits and commits them.
 - E04 sets the ``no_later`` bits for j <= p, which the select never reads. The
   proof covers the ACS step at every position of a window.
-- E10 takes the sign of a sample-to-target difference one bit lower. A target
-  is at most 3*255 + 3*256 in magnitude, so the difference fits in 12 signed
-  bits and its top two bits are equal. The proof forms the targets from any
-  level and ISI term as the MLSD does. Targets held in flops not loaded since
-  power-up are outside it.
-- E02 only refuses to elaborate FFE_POST = 8, a legal build, and a build
-  error is not a kill, so it is waived.
+- E10 takes the sign of a sample-to-target difference one bit lower. A
+  rounded target is at most 1536 in magnitude, because L and P are formed in
+  quarter y LSBs with a = -3 or -1 and b = -3 to 3, so the difference fits in
+  12 signed bits and its top two bits are equal. The proof forms the rounded
+  targets and their tie bits from any level and ISI term as the MLSD does.
+  Targets held in flops not loaded since power-up are outside it.
 - E06 only refuses to elaborate the DFE at 16 lanes. The proof compares the
   changed and the unchanged DFE at 32 lanes, the smallest build that both
   elaborate, from reset, on every output. The error bits have no reset and
   load only under the threshold gate, so they are compared once the gate has
   loaded them.
-- E33 clears bit 0 of every upper limit. The limits test meets the odd
-  upper limits of ``L`` and ``c(-2)``, which it was given for this reason
-  after the row first survived.
+- E38 sets the mask bit of the main tap, which the adaptation never reads
+  because the main tap is never adapted. The proof compares the changed and
+  the unchanged coefficient registers of the default build from reset on
+  every output but that bit, and checks in the elaborated adaptation that no
+  cell reads it. The top level routes the mask only to the adaptation.
+- E02 only refuses to elaborate FFE_POST = 8, a legal build, and a build
+  error is not a kill, so it is waived.
 - E30 starts every window with all metrics at -1 instead of 0. Every
   candidate of a step then moves by the same amount, and the compares read
   modular differences, so the decisions do not change and no test can catch
@@ -304,6 +344,5 @@ The run ends with 25 rows killed, three proved equivalent and two waived.
   reason.
 
 The proofs run with SymbiYosys in the row's copy, where ``rtl/`` holds the
-changed line and ``gold/`` the unchanged RTL. The miter of E04 lets synthesis
-merge the identical logic of both copies before the proof, and so does the
-one of E06.
+changed line and ``gold/`` the unchanged RTL. The miters of E04, E06 and E38
+let synthesis merge the identical logic of both copies before the proof.
