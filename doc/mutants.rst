@@ -262,7 +262,7 @@ Results
 The whole table was run with ``make mutants-beq-table`` on the RTL with the
 new coefficient formats, the sign-error adaptation and the limits clamped at
 the commit. With ``JOBS=3`` the whole table, baselines and proofs included,
-took 309 s.
+took 295 s.
 
 ====  =======  ==========================  =======  ===============  ==========
 id    unit     line (as drawn)             class    test             result

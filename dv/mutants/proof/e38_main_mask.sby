@@ -5,9 +5,10 @@ mode prove
 abc pdr
 
 [script]
-# The adaptation reads no mask bit of the main tap. The port is split into
-# single bits so that the check can name the main tap's bit alone, and the
-# check fails if any cell is left on it.
+# The adaptation reads no mask bit of the main tap (bit 2). The port is split
+# into single bits so that the check can name that bit alone. The second check
+# finds the readers of bit 3, so that a split under other names cannot pass
+# unnoticed.
 read_verilog -Iinclude blt_clock_gate.v beq_adapt.v
 hierarchy -top beq_adapt
 proc
