@@ -3,41 +3,72 @@ module beq_top_checker #(
     parameter MLSD     = 1,
     parameter FFE_POST = 5
 ) (
-    input logic                      rx_clk,
-    input logic                      rx_rst_n,
-    input logic                      beq_rst_sync_n,
-    input logic                      adc_valid,
-    input logic                      adapt_freeze,
-    input logic                      dfe_valid,
-    input logic                      pcs_valid,
-    input logic                      psel,
-    input logic                      penable,
-    input logic                      pwrite,
-    input logic [              11:0] paddr,
-    input logic [              31:0] pwdata,
-    input logic [              31:0] prdata,
-    input logic                      pready,
-    input logic                      pslverr,
-    input logic                      irq,
-    input logic [10*(FFE_POST+3)-1:0] beq_coef_taps,
-    input logic [                9:0] beq_coef_level,
-    input logic [                7:0] beq_coef_h1,
-    input logic                      beq_gate_mlsd,
-    input logic                      beq_gate_adapt,
-    input logic                      beq_gate_mon,
-    input logic                      beq_gate_thr,
-    input logic                      beq_reg_thr_enable,
-    input logic                      beq_reg_mode_request,
-    input logic                      beq_out_mlsd_enable,
-    input logic                      beq_out_mode_in_use,
-    input logic                      beq_out_switch_busy,
-    input logic                      beq_out_drop_word
+    rx_clk,
+    rx_rst_n,
+    beq_rst_sync_n,
+    adc_valid,
+    adapt_freeze,
+    dfe_valid,
+    pcs_valid,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    beq_coef_taps,
+    beq_coef_level,
+    beq_coef_h1,
+    beq_gate_mlsd,
+    beq_gate_adapt,
+    beq_gate_mon,
+    beq_gate_thr,
+    beq_reg_thr_enable,
+    beq_reg_mode_request,
+    beq_out_mlsd_enable,
+    beq_out_mode_in_use,
+    beq_out_switch_busy,
+    beq_out_drop_word
 );
 
   `include "beq_defs.vh"
   `include "beq_regs.vh"
 
   localparam int NTAPS = FFE_POST + BEQ_FFE_PRE + 1;
+
+  input logic rx_clk;
+  input logic rx_rst_n;
+  input logic beq_rst_sync_n;
+  input logic adc_valid;
+  input logic adapt_freeze;
+  input logic dfe_valid;
+  input logic pcs_valid;
+  input logic psel;
+  input logic penable;
+  input logic pwrite;
+  input logic [BEQ_APB_ADDR_W-1:0] paddr;
+  input logic [BEQ_APB_DATA_W-1:0] pwdata;
+  input logic [BEQ_APB_DATA_W-1:0] prdata;
+  input logic pready;
+  input logic pslverr;
+  input logic irq;
+  input logic [BEQ_COEF_W*NTAPS-1:0] beq_coef_taps;
+  input logic [BEQ_LEVEL_W-1:0] beq_coef_level;
+  input logic [BEQ_H1_W-1:0] beq_coef_h1;
+  input logic beq_gate_mlsd;
+  input logic beq_gate_adapt;
+  input logic beq_gate_mon;
+  input logic beq_gate_thr;
+  input logic beq_reg_thr_enable;
+  input logic beq_reg_mode_request;
+  input logic beq_out_mlsd_enable;
+  input logic beq_out_mode_in_use;
+  input logic beq_out_switch_busy;
+  input logic beq_out_drop_word;
+
   localparam int COEFS = NTAPS + 2;  // taps, then L, then h1
   localparam int MLSD_LAG = BEQ_LAT_DATA_MLSD - BEQ_LAT_DFE;
   localparam int SWITCH_TO_MLSD_LAST = BEQ_SWITCH_FILL + BEQ_LAT_GAP;  // in progress to e + 46

@@ -78,7 +78,7 @@ function automatic logic [31:0] adapted_bits();
 endfunction
 
 task automatic expect_reset_registers();
-  u_apb.expect_read(BEQ_REG_ID, 32'h4245_5102);
+  u_apb.expect_read(BEQ_REG_ID, 32'h4245_5103);
   u_apb.expect_read(BEQ_REG_BUILD, 32'(LANES) | (32'(FFE_POST) << 8) | (32'(MLSD != 0) << 12) | (32'(TAPS) << 16));
   u_apb.expect_read(BEQ_REG_CTRL, 32'h1);
   u_apb.expect_read(BEQ_REG_MODE, {31'd0, MODE_RESET});
