@@ -236,18 +236,18 @@ their parameters.
 Results
 ~~~~~~~
 
-Measured by ``make coverage-beq`` on the RTL with 10-bit taps, quarter-LSB
-``L``, limits loaded at the commit and the residual step of c(+1), all 147
+Measured by ``make coverage-beq`` on the final RTL (10-bit taps, quarter-LSB
+``L``, limits loaded at the commit and the residual step of c(+1)), all 147
 runs passing:
 
 =========  ====  ==========================  ========================
 build      runs  lines                       branches
 =========  ====  ==========================  ========================
-default    49    727 of 727 (100.0%)         232 of 234 (99.1%)
-no_mlsd    29    632 of 639 (98.9%)          214 of 218 (98.2%)
-lanes16    51    727 of 727 (100.0%)         232 of 234 (99.1%)
-post2      9     718 of 727 (98.8%)          218 of 234 (93.2%)
-post8      9     718 of 727 (98.8%)          218 of 234 (93.2%)
+default    49    721 of 721 (100.0%)         228 of 230 (99.1%)
+no_mlsd    29    626 of 633 (98.9%)          210 of 214 (98.1%)
+lanes16    51    721 of 721 (100.0%)         228 of 230 (99.1%)
+post2      9     712 of 721 (98.8%)          216 of 230 (93.9%)
+post8      9     712 of 721 (98.8%)          216 of 230 (93.9%)
 =========  ====  ==========================  ========================
 
 All 56 cover points were hit. Three functions are excluded, each called
