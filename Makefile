@@ -279,7 +279,7 @@ test-beq-model:
 	$(PYTHON) -m pytest -q dv/eqmodel
 
 beq-cases:
-	$(PYTHON) dv/eqmodel/gen_cases.py $(BEQ)/cases
+	$(PYTHON) dv/eqmodel/gen_cases.py $(BEQ)/cases --jobs $(JOBS)
 
 # The adaptation target on the model, the same with other gear settings, and
 # the study of the update rules and starting levels behind the chosen rule.

@@ -273,14 +273,16 @@ y values of those symbols from the previous, the same and the next word,
 valid or not, and the target ``L`` and ``P`` of word ``w`` alone.
 
 At window step ``s`` (``s = 0`` to 31, symbol ``k0 + s``) the branch metric
-of the transition from state ``p`` to state ``q`` is
+of the transition from state ``p`` to state ``q`` is formed from the
+difference
 
-``e = y(k0 + s) - T(2q - 3, 2p - 3)``
+``e4 = 4·y(k0 + s) - t(2q - 3, 2p - 3)``
 
-where ``T(a, b) = (L·a + P·b + 2) >>> 2`` is the target rounded to whole y
-LSBs, half up.
+between the sample and the target, in quarters of a y LSB like the DFE's
+error (14 bits signed hold it). Its magnitude is clipped at 252
+(63 y LSBs) and
 
-``bm = (min(|e|, 63)^2) >> 4``
+``bm = (min(|e4|, 252)^2) >> 8``
 
 which is 0 to 248 (8 bits). Every state metric starts at 0 before step 0.
 At each step, the new metric of state ``q`` is the minimum over ``p`` of the
@@ -301,12 +303,14 @@ record and the final state of smallest metric, ties going to the smallest
 state.
 
 The saturation and the dropped bits were chosen with the reference model on
-the 12 channels and a noise-stressed copy of them. Saturating ``|e|`` below
-the level spacing ``2L`` (at 31 or 47) raised the MLSD errors by 5% to a
-factor of five, while dropping up to 4 LSBs of the square changed the total
+the 12 channels and a noise-stressed copy of them. Saturating the difference
+below the level spacing (at 31 or 47 y LSBs) raised the MLSD errors by 5% to
+a factor of five, while dropping up to 4 LSBs of the square changed the total
 by less than 0.1%. The plan's block, warm-up and depth (16, 8 and 8) were
 kept, because the sliding-block decisions equalled those of the whole-record
-Viterbi on every record.
+Viterbi on every record. The targets are not rounded to whole y LSBs,
+because on the noise-stressed records the rounding changed the MLSD error
+counts and which records meet the gain target.
 
 Modes
 -----

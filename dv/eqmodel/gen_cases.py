@@ -26,6 +26,7 @@ GAP_CHANNEL = 5
 SET_CHANNEL = 8
 LANES16_CHANNEL = 5
 POST_CHANNEL = 9
+QUARTER_CHANNEL = 10
 RANDOM_WORDS = 90
 SET_SPACING = 40            # words between set lines, room for a full rewrite and its commit
 OPTION_LANES = (32, 48, 64, 80, 96)
@@ -241,6 +242,12 @@ def all_cases(gain_words=GAIN_WORDS, channel_set=None):
     cases.append(channel_case(chan, "set_change", solution(chan, DEFAULT_POST, "mmse"), 4 * SET_SPACING,
                               sets=set_change_sets(chan, DEFAULT_POST), note=", then half, nudged and mmse again"))
     cases.append(random_case("random", DEFAULT_LANES, DEFAULT_POST))
+
+    # MLSD TARGET IN QUARTER LSBS
+    chan = channel_set[QUARTER_CHANNEL]
+    cases.append(channel_case(chan.stressed(), "mlsd_quarter_agree", solution(chan, DEFAULT_POST, "stress_mmse"),
+                              2 * AGREE_WORDS, note=f", Gaussian noise raised to noise_mul {chan.stress_noise_mul},"
+                              " MLSD decisions that a target rounded to whole y LSBs would change"))
 
     # 16 LANES
     for chan in channel_set:

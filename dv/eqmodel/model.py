@@ -86,7 +86,7 @@ class Metric:
     block: int = 16
     warmup: int = 8
     depth: int = 8
-    rounded: bool = True    # target rounded to whole y LSBs, else compared in quarter LSBs
+    rounded: bool = False   # compare in whole y LSBs against the target rounded half up
 
     @property
     def window(self):
@@ -105,7 +105,7 @@ class Metric:
         return int(self.window * self.bm_max).bit_length()
 
     def label(self):
-        return f"sat{self.diff_max}_shift{self.shift}" + ("" if self.rounded else "_quarter")
+        return f"sat{self.diff_max}_shift{self.shift}" + ("_rounded" if self.rounded else "")
 
 
 # The plan's starting point, kept as the margin reference of the gain table

@@ -7,14 +7,14 @@ def postcursor(level, h1):
     return (level * h1 + 64) // 128
 
 
-def branch_metric(y, level, post, p, q, diff_max, shift, rounded=True):
+def branch_metric(y, level, post, p, q, diff_max, shift, rounded=False):
     target = level * LEVELS[q] + post * LEVELS[p]
     if rounded:
         return min(abs(y - (target + 2) // 4), diff_max) ** 2 >> shift
     return min(abs(4 * y - target), 4 * diff_max) ** 2 >> (shift + 4)
 
 
-def window_viterbi(y, level, post, diff_max=63, shift=4, rounded=True):
+def window_viterbi(y, level, post, diff_max=63, shift=4, rounded=False):
     """Plain Viterbi over one window: metrics 0 at the start, ties to the smallest state."""
     metrics = [0, 0, 0, 0]
     survivors = []

@@ -76,3 +76,11 @@ def test_gap_case_starts_invalid_and_agreement_cases_use_both_bits():
     assert 0 < out["err"].mean() < 1
     random_y = cases["random"].expected()["y"]
     assert random_y.max() == model.Y_MAX and random_y.min() == model.Y_MIN
+
+
+def test_quarter_case_tells_the_rounded_target_apart():
+    case = {c.name: c for c in short_cases()}["mlsd_quarter_agree"]
+    schedule = model.Schedule.from_sets(case.sets_words, case.sets)
+    rounded = model.run(case.adc, case.valid, schedule, case.code, case.lanes, model.Metric(rounded=True))
+    differ = np.any(rounded["mlsd"] != case.expected()["mlsd"], axis=1)
+    assert np.count_nonzero(differ) >= 10

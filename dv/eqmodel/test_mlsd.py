@@ -16,7 +16,7 @@ def random_windows(rng, count, steps):
 
 def test_windows_match_plain_viterbi():
     rng = np.random.default_rng(31)
-    for metric in (model.PROVISIONAL, model.Metric(31, 3), model.Metric(47, 4), model.Metric(rounded=False)):
+    for metric in (model.PROVISIONAL, model.Metric(31, 3), model.Metric(47, 4), model.Metric(rounded=True)):
         y, level, post = random_windows(rng, 60, metric.window)
         path, metrics = model.windows(y, level, post, metric)
         for n in range(len(y)):
@@ -67,7 +67,8 @@ def serial_viterbi(y, level, post, metric):
     for sample in y:
         new, back = [], []
         for q in range(4):
-            values = [metrics[p] + reference.branch_metric(sample, level, post, p, q, metric.diff_max, metric.shift)
+            values = [metrics[p] + reference.branch_metric(sample, level, post, p, q, metric.diff_max, metric.shift,
+                                                           metric.rounded)
                       for p in range(4)]
             back.append(values.index(min(values)))
             new.append(min(values))
@@ -81,14 +82,36 @@ def serial_viterbi(y, level, post, metric):
     return path[::-1]
 
 
-def test_target_rounds_half_up_to_whole_lsbs():
+def test_branch_metric_compares_in_quarter_lsbs():
+    # (L, P, a, b, y, bm): e4 = 4y - (L a + P b), clipped at 252, squared, >> 8
+    cases = [
+        (130, -25, 1, 1, 40, 11),       # e4 55; the rounded target 26 would give 12
+        (130, -25, 1, 1, 26, 0),        # e4 -1
+        (130, -25, -1, 1, -30, 4),      # e4 35; the rounded target -39 would give 5
+        (130, -25, 3, -1, 120, 16),     # e4 65
+        (130, -25, 1, 1, -100, 248),    # e4 -505, clipped
+        (5, 0, 1, -3, 64, 246),         # e4 251
+        (4, 0, 1, 3, 64, 248),          # e4 252
+        (4, 0, 1, 3, 65, 248),          # e4 256, clipped
+        (1023, -1023, 3, -3, -256, 248),
+    ]
+    for level, post, a, b, y, expected in cases:
+        q, p = (a + 3) // 2, (b + 3) // 2
+        bm = model.branch_metrics(np.array([y]), np.array([level]), np.array([post]), model.SPEC)
+        assert bm[0, p, q] == expected
+        assert reference.branch_metric(y, level, post, p, q, 63, 4) == expected
+    assert model.SPEC.bm_max == 248 and model.SPEC.bm_bits == 8 and model.SPEC.pm_bits == 13
+
+
+def test_rounded_option_rounds_half_up_to_whole_lsbs():
     # (L, P, a, b) and the target in whole y LSBs: 26.25, 38.75, -38.75, 91.25, 0.5 and -0.5
     cases = [(130, -25, 1, 1, 26), (130, -25, 1, -1, 39), (130, -25, -1, 1, -39), (130, -25, 3, 1, 91),
              (2, 0, 1, 1, 1), (2, 0, -1, 1, 0)]
+    metric = model.Metric(rounded=True)
     for level, post, a, b, target in cases:
         q, p = (a + 3) // 2, (b + 3) // 2
         for y in (target - 20, target, target + 9):
-            bm = model.branch_metrics(np.array([y]), np.array([level]), np.array([post]), model.SPEC)
+            bm = model.branch_metrics(np.array([y]), np.array([level]), np.array([post]), metric)
             assert bm[0, p, q] == (y - target) ** 2 >> 4
 
 
