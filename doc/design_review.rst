@@ -376,8 +376,8 @@ way, from the requirements, the plan and a note of the change.
    * - EQ-10
      - ``h1`` held at a limit rather than by its mask bit stops taking its updates just as a masked ``h1`` does, but ``c(+1)`` stays on the residual. With a pulse of 16·[1, 0.75, 0.25, 0.08] codes, noise of 1.5 codes and an upper limit of 0.5 on ``h1``, ``c(+1)`` settles at -0.197 instead of -0.244 and the MSE is 3.8 dB above that of the plain regressor.
      - high
-     - Not made. The proposed fix selects the plain sum also while ``h1`` sits at a limit and its update points beyond it. It changes the specification, the model and the adaptation unit, and is listed in the known issues.
-     - none yet
+     - ``c(+1)`` takes the sum on ``x(k - 1)`` while ``h1`` is held, by its mask bit or with the integer part of its integrator at either of its limits in force at the update edge (Adaptation, Held h1). The select compares registers only, and on the model it matched the select that also waits for the direction of the update. With it the reviewer's pulse ends where a masked ``h1`` does, at an upper limit of 0.5 and at a lower limit of 0.78, where the residual drove ``c(+1)`` to its limit (``make adapt-study``).
+     - ``adapt_h1_limit`` (``h1`` at an upper limit, free, then at a lower limit, never masked, every coefficient compared with the model at every edge), the model tests of the select
    * - EQ-11
      - The note of the change did not say which ``L`` forms ``r``. The ``L`` of word ``n`` and the integrator's ``L`` at the update edge can differ by up to 4 quarter LSBs in the fast gear, so a model written from the note could differ from the RTL.
      - medium
@@ -391,5 +391,5 @@ way, from the requirements, the plan and a note of the change.
    * - EQ-13
      - On the first valid word after reset or after invalid words, lane 0's ``x(k - 1)`` is a zero sample while ``a(k - 1)`` is the held decision, so ``r`` is ``3L`` (384 at the reset ``L``) where the old regressor gave 0, a bias of one update in 16 phases after each gap.
      - low
-     - Not made. The proposed fix leaves that lane out of the regressors that reach into ``k - 1``. The effect is listed in the known issues.
-     - none yet
+     - On the first valid word after reset or after invalid words, lane 0 adds 0 to the sums of ``c(+1)`` and ``h1`` (Adaptation, Regressors). Its terms of the other post-cursor taps are 0 already.
+     - ``adapt_gap_lane0`` (the first valid word after reset and after 7 of 9 gaps at phase 0, U 1, every coefficient compared with the model at every edge), ``adapt_gap``, the model test of the lane

@@ -377,13 +377,31 @@ The update sum of each adapted coefficient over the sampled lanes of the
 word is
 
 - tap ``c(j)``, ``j ≠ 0`` and ``j ≠ 1``: ``u = sum of -se·x(k - j)``
-- tap ``c(+1)``: ``u = sum of -se·r`` while the ADAPT_MASK bit of ``h1``
-  (bit 12) is 0, and ``u = sum of -se·x(k - 1)`` while it is 1
+- tap ``c(+1)``: ``u = sum of -se·r``, or ``u = sum of -se·x(k - 1)``
+  while ``h1`` is held (below)
 - ``L``: ``u = sum of se·a0``
 - ``h1``: ``u = sum of se·a1``
 
 so ``|u| <= 64·LANES/16`` for a tap, ``|u| <= 3581·LANES/16`` for ``c(+1)``
 (16 bits at 112 lanes) and ``|u| <= 3·LANES/16`` for ``L`` and ``h1``.
+
+On the first valid word after reset and on the first valid word after one
+or more invalid words, lane 0 adds 0 to the sums of ``c(+1)`` (both forms)
+and ``h1`` when it is a sampled lane. Its ``x(k - 1)`` is a zero sample
+while ``a1`` is the held decision, so its residual would be ``-L·a1`` (up to
+``3L``) and would bias ``c(+1)`` after every gap. Its terms of the other
+post-cursor taps reach into the invalid word and are 0 already, and its
+terms of ``L`` and the pre-cursor taps are kept.
+
+*Held h1.* At the update edge ``u``, ``h1`` is held when its ADAPT_MASK bit
+(bit 12) is 1, or when the integer part of its integrator,
+``floor(I / 2^F)`` as it stands after edge ``u - 1``, equals its lower or
+its upper limit. The mask and the limits are those in force as seen by
+logic at edge ``u``, the same that mask and clamp the update of ``h1``, so a
+commit at edge ``u - 1`` that loads limits or clamps ``h1`` counts from the
+update at ``u``. ``h1`` at a limit is held even when its update points back
+inside, because the select then compares registers only and waits for no
+sum.
 
 The tap ``c(+1)`` regresses on the residual because ``x(k - 1)`` is nearly a
 multiple of ``a(k - 1)``. On ``x(k - 1)`` the pair ``c(+1)`` and ``h1`` can
@@ -391,9 +409,14 @@ only move together along one direction whose gradient is the small noise
 correlation of neighbouring samples, and on the 12 channels that direction
 did not converge within 2^20 symbols. The residual leaves the fixed point
 unchanged, because ``h1`` already drives the correlation of ``se`` with
-``a1`` to zero. While ``h1`` is held that no longer holds, and ``c(+1)`` on
-the residual would not take the post-cursor that the held ``h1`` leaves, so
-it falls back to ``x(k - 1)``.
+``a1`` to zero. While ``h1`` is held, by its mask or by a limit, that no
+longer holds, and ``c(+1)`` on the residual would not take the post-cursor
+that the held ``h1`` leaves, so it falls back to ``x(k - 1)``. On a pulse
+of [1, 0.75, 0.25, 0.08] with ``h1`` held at an upper limit of 0.5,
+``c(+1)`` on the residual ended at -54 instead of the -61 of a masked
+``h1``, 0.19 dB worse, and with ``h1`` held at a lower limit of 0.78 it ran
+to its own limit of -512, 14 dB worse. With the select above both runs end
+where the masked runs do (``make adapt-study``).
 
 *Integrators.* Every adapted coefficient has an integrator ``I`` with
 ``F = 20`` fraction bits below the coefficient's LSB; the coefficient it
@@ -411,8 +434,7 @@ the coefficient's limits ``lo`` and ``hi`` (its LIMIT register): above
 ``lo·2^F``, so the lower limit wins where the two cross. A clamp sets the
 coefficient's bit of LIMIT_FLAGS, except where a commit or coefficient
 reset at that edge discards the update. Masked coefficients keep ``I``. The
-mask (also where it selects the sum of ``c(+1)``), the limits in force and U
-are those seen by logic at the update edge.
+mask, the limits in force and U are those seen by logic at the update edge.
 A commit or coefficient reset at the same edge clamps the new set to the
 limits it loads (see Coefficient set).
 
@@ -423,8 +445,13 @@ counter then returns to 0, and otherwise adds one. At an adaptation boundary
 every adapted coefficient, masked or not, loads the floor of its integrator
 after the edge over ``2^F`` (``I'`` where updated, ``I`` where masked) into
 its active register, unless a commit or coefficient reset at that edge loads
-it. A masked integrator is not clamped, so limits written while a
-coefficient is masked apply from its next unmasked update.
+it. A masked integrator is not clamped, but the value that a masked
+coefficient loads is: above ``hi`` it becomes ``hi``, then below ``lo`` it
+becomes ``lo``, with the limits in force as seen by logic at the edge, and
+the clamp sets its flag as a clamp of an update does. The integrator keeps
+its value until the next unmasked update clamps it, so a commit that
+tightens the limits of a masked coefficient whose integrator ran ahead of
+its value (U of 2 or more) cannot load a value outside them.
 
 *Gears.* A fast-set counter counts adaptation boundaries up to FAST_SETS.
 The update at edge ``u`` takes the gear that logic sees at edge ``u - 1``:

@@ -155,6 +155,7 @@ class Engine:
         self.adapted = [c for c in range(self.ntaps) if c != MAIN] + [LEVEL, H1]
         self.tap_shift = TAP_SHIFT
         self.residual = True
+        self.h1_idle_rule = "limit"     # study alternatives: "mask", "pointing"
         words = stim.adc.shape[0]
         last_read = max([e for e, _ in stim.reads] + [max(stim.writes, default=0)])
         self.edges = max(words, last_read + 1) + tail
@@ -235,8 +236,13 @@ class Engine:
         dec = out["dec"][0]
         chain = np.concatenate([[previous], dec[:-1]])
         error = out["e"][0][lane]
-        counts, held = self.update_sums(error, model.AMPLITUDE[dec[lane]], model.AMPLITUDE[chain[lane]],
-                                        x, lanes + lane, coefs[LEVEL])
+        a1 = model.AMPLITUDE[chain[lane]]
+
+        # After reset or a gap lane 0 pairs a zero x(k-1) with the held decision, so it drops out of the
+        # sums of c(+1) and h1; its x(k-1) is already 0.
+        if self.valid[n] and (n == 0 or not self.valid[n - 1]):
+            a1 = np.where(lane == 0, 0, a1)
+        counts, held = self.update_sums(error, model.AMPLITUDE[dec[lane]], a1, x, lanes + lane, coefs[LEVEL])
         square = int(np.sum(np.minimum(np.abs(error), ERR_SAT) ** 2))
         last = out["last"] if self.valid[n] else previous
         return {"counts": counts, "held": held, "square": square, "lane": lane, "dec": dec[lane], "y": y}, last
@@ -247,7 +253,7 @@ class Engine:
         x is the flat record of the previous, the current and the next word, and position the sampled
         symbols' places in it. c(+1) takes the residual 8x(k-1) - L a(k-1) in quarter LSBs, because x(k-1)
         itself is nearly a multiple of a(k-1): c(+1) and h1 would then move along one slow direction only.
-        While h1 is masked the run uses the sum on x(k-1) instead."""
+        While h1 is masked or at a limit the run uses the sum on x(k-1) instead."""
         out = {}
         for j in range(-model.PRE, self.stim.post + 1):
             if j == 0:
@@ -260,7 +266,7 @@ class Engine:
 
     def update_sums(self, error, a0, a1, x, position, level):
         """Update sums u of every coefficient index from the sampled lanes' errors, decisions and samples, and
-        the sum of c(+1) on x(k-1) that replaces its own while h1 is masked."""
+        the sum of c(+1) on x(k-1) that replaces its own while h1 takes no update."""
         se = np.where(error < 0, -1, 1)
         counts = [0] * COEFS
         for index, regressor in self.regressors(x, position, a1, level).items():
@@ -268,6 +274,18 @@ class Engine:
         counts[LEVEL] = int(np.sum(se * a0))
         counts[H1] = int(np.sum(se * a1))
         return counts, int(np.sum(-se * x[position - 1]))
+
+    def h1_idle(self, mask, limits, count):
+        """Whether c(+1) takes its sum on x(k-1): h1 masked, or h1's integrator at a limit in force."""
+        if mask >> H1 & 1:
+            return True
+        lo, hi = limit_pair(H1, limits[H1])
+        value = self.integ[H1] >> FRAC
+        if self.h1_idle_rule == "limit":
+            return value in (lo, hi)
+        if self.h1_idle_rule == "pointing":
+            return value == hi and count > 0 or value == lo and count < 0
+        return False
 
     # REGISTER READ, VALUE AFTER THE PREVIOUS EDGE
 
@@ -448,13 +466,14 @@ class Engine:
                 updates += 1
                 self.update_edges.append(e)
                 mu = self.mu_next
+                h1_idle = self.h1_idle(seen_mask, seen_limits, info[n]["counts"][H1])
                 for c in self.adapted:
                     if seen_mask >> c & 1:
                         continue
                     lo, hi = limit_pair(c, seen_limits[c])
                     shift = mu + (self.tap_shift if c < self.ntaps else 0)
                     count = info[n]["counts"][c]
-                    if c == PLUS1 and seen_mask >> H1 & 1:
+                    if c == PLUS1 and h1_idle:
                         count = info[n]["held"]
                     value = self.integ[c] + ((count << FRAC) >> shift)
                     if value > (hi << FRAC) + (1 << FRAC) - 1:
@@ -474,7 +493,14 @@ class Engine:
                 boundaries += 1
                 self.boundary_edges.append(e)
                 for c in self.adapted:
-                    self.active[c] = self.integ[c] >> FRAC
+                    value = self.integ[c] >> FRAC
+                    if seen_mask >> c & 1:
+                        # a masked integrator is not clamped, so its value is, against the limits of this edge
+                        lo, hi = limit_pair(c, seen_limits[c])
+                        if value > hi or value < lo:
+                            value = max(min(value, hi), lo)
+                            clamped |= 1 << c
+                    self.active[c] = value
                 if self.fast_count < seen_gear[2]:
                     self.fast_count += 1
 

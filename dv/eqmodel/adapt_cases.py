@@ -4,7 +4,7 @@ import numpy as np
 
 from . import adapt, model
 from .adapt import ADDR
-from .gen_cases import code_of, solution, word_lines
+from .gen_cases import code_of, seeds, solution, word_lines
 
 GENERATOR = "dv/eqmodel/gen_cases.py"
 IRQ_ALL = adapt.IRQ_SETTLED | adapt.IRQ_LIMIT | adapt.IRQ_MSE
@@ -461,6 +461,37 @@ def gap_case(channel_words, chan):
     return scenario(channel_words, chan, "adapt_gap", 480, 1, access, notes, valid=gap_valid_adapt(480))
 
 
+# After reset and after each gap but two, the first valid word has phase 0, so its sampled lane 0 follows a
+# zero x(k-1) and the held decision (design review EQ-13).
+GAP_LANE0_RUNS = ((32, 3), (6, 1), (10, 2), (16, 1), (16, 5), (7, 1), (9, 4), (160, 1), (32, 2))
+GAP_LANE0_WORDS = 400
+GAP_LANE0_FIRST = 10
+
+
+def gap_lane0_valid():
+    valid = np.zeros(GAP_LANE0_WORDS, dtype=bool)
+    word = GAP_LANE0_FIRST
+    for run, gap in GAP_LANE0_RUNS:
+        valid[word:word + run] = True
+        word += run + gap
+    valid[word:] = True
+    return valid
+
+
+def gap_lane0_case(channel_words, chan):
+    access = Access()
+    setup(access, 112, win=5)
+    status_reads(access, 200, 5)
+    status_reads(access, GAP_LANE0_WORDS + 20, 5)
+    valid = gap_lane0_valid()
+    gaps = np.flatnonzero(valid[1:] & ~valid[:-1]) + 1
+    notes = [f"adc_valid low for words 0-{GAP_LANE0_FIRST - 1} and "
+             + ", ".join(f"{g - np.argmax(valid[g - 1::-1])}-{g - 1}" if not valid[g - 2] else f"{g - 1}"
+                         for g in gaps[1:])
+             + " while adapting, U 1; the first valid word after reset and after each gap but two has phase 0"]
+    return scenario(channel_words, chan, "adapt_gap_lane0", GAP_LANE0_WORDS, 1, access, notes, valid=valid)
+
+
 def monitor_case(channel_words, chan):
     access = Access()
     setup(access, 112, gear=(4, 8, 60), win=3, period=5, irq=adapt.IRQ_SETTLED, settle=4, thr=False)
@@ -610,6 +641,62 @@ def commit_beyond_update_case(channel_words, chan):
     return case
 
 
+# H1 HELD BY A LIMIT
+
+PULSE_H1 = (1.0, 0.75, 0.25, 0.08)
+PULSE_H1_CODES = 16 / 3         # a unit amplitude, so the outer level is 16 codes
+PULSE_H1_NOISE = 1.5
+PULSE_H1_UPPER = 64             # h1 0.5, below the 0.75 that the pulse asks for
+H1_LIMIT_WORDS = 700
+H1_LIMIT_LEVEL = 43
+H1_LIMIT_START = 56
+H1_LIMIT_LOWER = 100            # above the value that h1 settles at
+H1_LIMIT_GEAR = (5, 8, 6144)
+
+
+def pulse_words(name, words, lanes=112, pulse=PULSE_H1, codes=PULSE_H1_CODES, noise=PULSE_H1_NOISE):
+    """PAM4 through a post-cursor pulse in ADC codes a unit amplitude, with Gaussian noise, rounded and clipped."""
+    rng = np.random.default_rng(seeds(name)[0])
+    count = words * lanes
+    history = len(pulse) - 1
+    sent = rng.integers(0, 4, count + history)
+    amplitude = 2 * sent - 3
+    x = sum(codes * h * amplitude[history - i:history - i + count] for i, h in enumerate(pulse))
+    x = np.rint(x + rng.normal(0.0, noise, count)).astype(np.int64)
+    adc = np.clip(x, model.ADC_MIN, model.ADC_MAX)
+    return adc.reshape(words, lanes), sent[history:].reshape(words, lanes)
+
+
+def h1_limit_case():
+    """h1 held by its limits and never by its mask: at an upper limit of 0.5 below what the pulse asks for, then
+    free, then at a lower limit above the value it settles at."""
+    words = H1_LIMIT_WORDS
+    access = Access()
+    edge = access.write(0, "LEVEL", H1_LIMIT_LEVEL) + APB_SPACING
+    edge = access.write(edge, "H1", H1_LIMIT_START) + APB_SPACING
+    edge = access.write(edge, "LIMIT0", adapt.limit_word(-128, PULSE_H1_UPPER, adapt.H1), adapt.H1) + APB_SPACING
+    first = access.write(edge, "COMMIT", 1)
+    setup(access, 112, gear=H1_LIMIT_GEAR, win=5, irq=adapt.IRQ_LIMIT, settle=None, thr=False)
+    status_reads(access, 240, 5)
+    access.write(250, "LIMIT0", adapt.limit_word(-128, 127, adapt.H1), adapt.H1)
+    free = access.write(252, "COMMIT", 1)
+    access.write(256, "LIMIT_FLAGS", 0x1FFF)
+    access.write(258, "IRQ_STATUS", IRQ_ALL)
+    status_reads(access, 440, 5)
+    access.write(450, "LIMIT0", adapt.limit_word(H1_LIMIT_LOWER, 127, adapt.H1), adapt.H1)
+    lower = access.write(452, "COMMIT", 1)
+    status_reads(access, 460, 5)
+    status_reads(access, words + 20, 5)
+    adc, sent = pulse_words("adapt_h1_limit", words)
+    mu_fast, mu_slow, _ = H1_LIMIT_GEAR
+    notes = [f"PAM4 through the pulse {list(PULSE_H1)} x {PULSE_H1_CODES:.3f} codes with noise of {PULSE_H1_NOISE}"
+             f" codes; L {H1_LIMIT_LEVEL}, h1 {H1_LIMIT_START} and h1 limits [-128, {PULSE_H1_UPPER}] committed at"
+             f" edge {first}, then MU {mu_fast}/{mu_slow}, U 1; h1 limits [-128, 127] committed at {free} and"
+             f" [{H1_LIMIT_LOWER}, 127] at {lower}; h1 is never masked"]
+    return AdaptCase("adapt_h1_limit", 112, 5, (H1_LIMIT_LEVEL + 2) >> 2, reset_set(5), adc,
+                     np.ones(words, dtype=bool), sent, 1, access, notes=notes)
+
+
 def phase_edge_words(words, lanes=112, seed=7):
     """PAM4 at 16 ADC codes a level with noise, except lanes 0 and 1, which alternate between -60 and +60 by word,
     so that the pre-cursor sums of the last two lanes differ in sign between this word's and the next word's
@@ -696,6 +783,7 @@ def specs(channel_set, channel_words, gain_words):
     out["adapt_cold30"] = lambda: cold_case(channel_words, channel_set[COLD_CHANNEL])
     out["adapt_mode_switch"] = lambda: mode_switch_case(channel_words, noisy(channel_set[COLD_CHANNEL]))
     out["adapt_gap"] = lambda: gap_case(channel_words, chan)
+    out["adapt_gap_lane0"] = lambda: gap_lane0_case(channel_words, chan)
     out["adapt_monitor"] = lambda: monitor_case(channel_words, noisy(channel_set[COLD_CHANNEL]))
     out["adapt_gear"] = lambda: gear_case(channel_words, chan)
     out["adapt_reset_coef"] = lambda: reset_coef_case(channel_words, chan)
@@ -703,6 +791,7 @@ def specs(channel_set, channel_words, gain_words):
     out["adapt_commit_beyond"] = lambda: commit_beyond_case(channel_words, chan)
     out["adapt_commit_beyond_update"] = lambda: commit_beyond_update_case(channel_words, chan)
     out["adapt_phase_edge"] = phase_edge_case
+    out["adapt_h1_limit"] = h1_limit_case
     out["adapt_l_low"] = lambda: start_level_case(channel_words, channel_set[0], "adapt_l_low", START_LEVEL_LOW)
     out["adapt_l_high"] = lambda: start_level_case(channel_words, channel_set[9], "adapt_l_high", START_LEVEL_HIGH)
     out["adapt_l16"] = lambda: build_adapt_case(channel_words, channel_set[5], "adapt_l16", 16, 5, 2000)

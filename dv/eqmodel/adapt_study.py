@@ -99,6 +99,61 @@ def floor_task(index):
     return index, 10 * np.log10(adapt_target.held_mse(chan, adc) / mmse)
 
 
+# H1 HELD BY A LIMIT
+
+HELD_LOWER = 100              # above the value that h1 settles at on the pulse
+HELD_ROWS = (
+    ("mask", "upper", "c(+1) on x(k-1) while h1 is masked"),
+    ("pointing", "upper", "also while h1 is at a limit and its update points beyond it"),
+    ("limit", "upper", "also while h1 is at either limit (specified)"),
+    ("limit", "upper masked", "h1 masked at the limit value"),
+    ("mask", "lower", "c(+1) on x(k-1) while h1 is masked"),
+    ("pointing", "lower", "also while h1 is at a limit and its update points beyond it"),
+    ("limit", "lower", "also while h1 is at either limit (specified)"),
+    ("limit", "lower masked", "h1 masked at the limit value"),
+)
+
+
+def held_task(task):
+    """Final c(+1) and h1, and the MSE of the last window of the pulse record, with h1 held by a limit or its mask."""
+    rule, held, _ = task
+    words = adapt_cases.conv_words(LANES)
+    adc = adapt_cases.pulse_words("held_h1", words, LANES)[0]
+    lo, hi = (-128, adapt_cases.PULSE_H1_UPPER) if held.startswith("upper") else (HELD_LOWER, 127)
+    writes = {
+        0: (adapt.ADDR["LIMIT0"] + 4 * adapt.H1, adapt.limit_word(lo, hi, adapt.H1)),
+        2: (adapt.ADDR["COMMIT"], 1),
+        4: (adapt.ADDR["ADAPT_CTRL"], adapt.ctrl_word(1, 0)),
+        6: (adapt.ADDR["MON_CTRL"], adapt.mon_word(1, adapt_cases.CONV_WIN, adapt_cases.CONV_WIN)),
+    }
+    if held.endswith("masked"):
+        writes[0] = (adapt.ADDR["H1"], hi if held.startswith("upper") else lo)
+        writes[8] = (adapt.ADDR["ADAPT_MASK"], 1 << adapt.H1)
+    set0 = adapt.set_to_coefs(*adapt_cases.reset_set(POST))
+    stim = adapt.Stimulus(LANES, POST, 11, adc, np.ones(words, dtype=bool), set0, 0, writes, [], [])
+    engine = adapt.Engine(stim, tail=adapt.LAT_MSE + 1)
+    engine.h1_idle_rule = rule
+    result = engine.run()
+    mse = result.windows[-1][1] / adapt_target.window_samples()
+    final = engine.used[words - 1]
+    return int(final[adapt.PLUS1]), int(final[adapt.H1]), mse
+
+
+def held_table(pool):
+    rows = pool.map(held_task, HELD_ROWS)
+    reference = {held: mse for (_, held, _), (_, _, mse) in zip(HELD_ROWS, rows) if held.endswith("masked")}
+    lines = ["", f"# h1 held on the pulse {list(adapt_cases.PULSE_H1)} x {adapt_cases.PULSE_H1_CODES:.3f} codes, noise"
+             f" {adapt_cases.PULSE_H1_NOISE} codes, from the reset set, by limits [-128, {adapt_cases.PULSE_H1_UPPER}]"
+             f" (upper) or [{HELD_LOWER}, 127] (lower); c(+1) and h1 after {adapt_cases.CONV_SYMBOLS} symbols, MSE of"
+             " the last window (y LSBs squared) and its dB over h1 masked at the limit value",
+             f"{'rule':<68s} limit  c(+1)    h1     MSE     dB"]
+    for (_, held, label), (plus1, h1, mse) in zip(HELD_ROWS, rows):
+        side = held.split()[0]
+        excess = 10 * np.log10(mse / reference[f"{side} masked"])
+        lines.append(f"{label:<68s} {side:5s} {plus1:6d} {h1:5d} {mse:7.3f} {excess:6.2f}")
+    return lines
+
+
 # RULES OF THE TABLE
 
 # The first row is the rule before this study, the next three the best settings that we found for their kinds.
@@ -125,7 +180,12 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--channels", type=int, default=None, help="first channels only")
     parser.add_argument("--write", action="store_true", help="write the study table")
+    parser.add_argument("--held", action="store_true", help="only the runs with h1 held at a limit")
     args = parser.parse_args(argv)
+    if args.held:
+        with Pool(args.jobs) as pool:
+            print("\n".join(held_table(pool)))
+        return
     channel_set = channels.read()
     count = len(channel_set) if args.channels is None else args.channels
     indices = range(count)
@@ -136,6 +196,7 @@ def main(argv=None):
         floor = dict(pool.map(floor_task, indices))
         results = pool.map(adapt_task, [(i, r, None) for r in RULES for i in indices])
         starts = pool.map(adapt_task, [(i, SPECIFIED, level) for level in START_LEVELS for i in indices])
+        held = held_table(pool)
 
     lines = ["", f"# MSE in dB over the MMSE of the channel file, then the channels within {LIMIT_DB} dB", header,
              row("MMSE set rounded to the formats, not adapted", [floor[i] for i in indices])]
@@ -147,6 +208,7 @@ def main(argv=None):
     for level in START_LEVELS:
         rows = sorted((r for r in starts if r[2] == level), key=lambda r: r[0])
         lines.append(row(f"starting L {level}", [r[3] for r in rows]))
+    lines += held
     print("\n".join(lines))
 
     if args.write:

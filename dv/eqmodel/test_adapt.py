@@ -302,7 +302,7 @@ def test_shared_constants_follow_the_include_files():
     assert (ADDR["LIMIT0"], ADDR["MON_STATUS"]) == (0x0C0, 0x08C)
 
 
-@pytest.mark.parametrize("name", ["adapt_commit", "adapt_limits"])
+@pytest.mark.parametrize("name", ["adapt_commit", "adapt_limits", "adapt_h1_limit", "adapt_gap_lane0"])
 def test_scenario_lines_follow_the_format(name):
     from . import adapt_cases, channels, gen_cases
     case = adapt_cases.specs(channels.read(), gen_cases.channel_words, 3)[name]()
@@ -424,3 +424,85 @@ def test_c_plus1_regresses_on_x_while_h1_is_masked():
     assert [used(engine, w, 3) for w in (13, 14, 15)] == [-8, -13, -18]
     assert [used(engine, w, H1) for w in (13, 14, 15)] == [1, 1, 1]
     assert [used(engine, w, 4) for w in (13, 14, 15)] == [-5, -10, -15]
+
+
+def test_c_plus1_regresses_on_x_while_h1_sits_at_its_upper_limit():
+    # h1 limited to [-128, 2] from edge 4: h1 is 1 after edge 12 and 2 after edge 13, so the updates at 12 and
+    # 13 take the residual sum (8 LSBs each) and those from 14 on the sum on x(k-1) (5 LSBs)
+    writes = {2: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(-128, 2, H1)), 4: (ADDR["COMMIT"], 1)}
+    engine, _, _ = run(writes=writes)
+    assert [used(engine, w, H1) for w in (13, 14, 15, 16)] == [1, 2, 2, 2]
+    assert [used(engine, w, 3) for w in (13, 14, 15, 16)] == [-8, -16, -21, -26]
+
+
+def test_c_plus1_regresses_on_x_while_h1_sits_at_its_lower_limit():
+    # h1 limited to [0, 127]: at edge 12 it stands at its lower limit, although its update points inside, so that
+    # update takes the sum on x(k-1); from 13 on h1 is above the limit and c(+1) takes the residual again
+    writes = {2: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(0, 127, H1)), 4: (ADDR["COMMIT"], 1)}
+    engine, _, _ = run(writes=writes)
+    assert [used(engine, w, H1) for w in (13, 14, 15)] == [1, 2, 3]
+    assert [used(engine, w, 3) for w in (13, 14, 15)] == [-5, -13, -21]
+
+
+def test_limit_committed_at_the_update_edge_selects_from_the_next_update():
+    # a commit at edge 13 of h1 limits [-128, 1]: the update at 13 still sees the reset limits and h1 at 1, so it
+    # takes the residual; the commit clamps h1 from 2 to 1, and the update at 14 sees h1 at its new upper limit
+    writes = {10: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(-128, 1, H1)), 13: (ADDR["COMMIT"], 1)}
+    engine, _, _ = run(writes=writes)
+    assert [used(engine, w, H1) for w in (13, 14, 15)] == [1, 1, 1]
+    assert [used(engine, w, 3) for w in (13, 14, 15)] == [-8, -16, -21]
+
+
+def test_lane_0_after_a_gap_leaves_the_c_plus1_and_h1_sums():
+    # words 0 to 15 valid, 16 invalid, so word 17 has phase 0 and its sampled lane 0 follows a zero x(k-1)
+    # with the held decision +1; its update at edge 28 moves neither c(+1) nor h1, and the taps after c(+1)
+    # see zeros too, while L and the pre-cursor taps take their usual sums
+    valid = np.ones(40, dtype=bool)
+    valid[16] = False
+    engine, _, _ = run(valid=valid)
+    counts = engine.info[17]["counts"]
+    se = counts[LEVEL]
+    assert se in (-1, 1) and engine.info[17]["held"] == 0
+    assert [counts[c] for c in (3, 4, 5, 6, 7, H1)] == [0] * 6
+    assert counts[0] == counts[1] == -20 * se
+    for c in (3, 4, 5, 6, 7, H1):
+        assert used(engine, 29, c) == used(engine, 28, c), c
+    # word 18 is no such word: its update at 29 moves c(+1) and h1 again
+    assert engine.info[18]["counts"][H1] != 0 and used(engine, 30, H1) != used(engine, 29, H1)
+
+
+def test_h1_limit_case_holds_h1_at_both_limits_and_tells_the_rules_apart():
+    from . import adapt_cases
+    case = adapt_cases.h1_limit_case()
+    engine = case.expected()[0]
+    h1 = engine.used[:adapt_cases.H1_LIMIT_WORDS, H1]
+    assert np.count_nonzero(h1[:250] == adapt_cases.PULSE_H1_UPPER) >= 50
+    assert np.count_nonzero(h1[460:] == adapt_cases.H1_LIMIT_LOWER) >= 200
+    assert not any(data >> H1 & 1 for addr, data in case.access.writes.values() if addr == ADDR["ADAPT_MASK"])
+    for rule in ("mask", "pointing"):
+        other = adapt.Engine(case.stimulus())
+        other.h1_idle_rule = rule
+        other.run()
+        assert not np.array_equal(other.used[:, 3], engine.used[:, 3]), rule
+
+
+def test_gap_lane0_case_puts_lane_0_after_reset_and_gaps():
+    from . import adapt_cases
+    valid = adapt_cases.gap_lane0_valid()
+    before = np.concatenate([[0], np.cumsum(valid)[:-1]])
+    firsts = [n for n in range(len(valid)) if valid[n] and (n == 0 or not valid[n - 1])]
+    assert firsts[0] == adapt_cases.GAP_LANE0_FIRST
+    assert sum(before[n] % adapt.STRIDE == 0 for n in firsts) >= 6
+    assert sum(before[n] % adapt.STRIDE != 0 for n in firsts) >= 2
+
+
+def test_masked_boundary_clamps_the_value_it_loads():
+    # U 4: the update at 12 moves the integrator of c(-2) to -5 while its value stays 0; c(-2) is masked from 13,
+    # and limits [0, 0] committed at 14 leave the value 0 alone. The boundary at 15 loads the masked integrator,
+    # -5, which is clamped to 0 and flagged at 16; the integrator itself keeps -5.
+    writes = {8: (ADDR["LIMIT0"], adapt.limit_word(0, 0)), 12: (ADDR["ADAPT_MASK"], 1), 14: (ADDR["COMMIT"], 1)}
+    engine, _, got = run(writes=writes, u_log2=2, reads=[(16, ADDR["LIMIT_FLAGS"]), (18, ADDR["LIMIT_FLAGS"])])
+    assert 15 in engine.boundary_edges and 12 not in engine.boundary_edges
+    assert [used(engine, w, 0) for w in (15, 16, 20)] == [0, 0, 0]
+    assert got[(16, ADDR["LIMIT_FLAGS"])] == 0 and got[(18, ADDR["LIMIT_FLAGS"])] == 1
+    assert engine.integ[0] >> adapt.FRAC == -5
