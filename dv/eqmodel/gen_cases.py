@@ -261,6 +261,11 @@ def all_cases(gain_words=GAIN_WORDS, channel_set=None):
     cases.append(channel_case(chan, "l16_gap", solution(chan, DEFAULT_POST, "mmse"), AGREE_WORDS, SHORT_LANES,
                               valid=gap_valid(AGREE_WORDS), note=", invalid words 0, 21, 47-48, 80-84, 95, 97-98"))
     cases.append(random_case("l16_random", SHORT_LANES, DEFAULT_POST))
+    chan = channel_set[QUARTER_CHANNEL]
+    cases.append(channel_case(chan.stressed(), "mlsd_quarter_l16_agree", solution(chan, DEFAULT_POST, "stress_mmse"),
+                              7 * AGREE_WORDS, SHORT_LANES,
+                              note=f", Gaussian noise raised to noise_mul {chan.stress_noise_mul},"
+                              " MLSD decisions that a target rounded to whole y LSBs would change"))
 
     # FFE_POST 2 AND 8
     chan = channel_set[POST_CHANNEL]

@@ -78,9 +78,11 @@ def test_gap_case_starts_invalid_and_agreement_cases_use_both_bits():
     assert random_y.max() == model.Y_MAX and random_y.min() == model.Y_MIN
 
 
-def test_quarter_case_tells_the_rounded_target_apart():
-    case = {c.name: c for c in short_cases()}["mlsd_quarter_agree"]
-    schedule = model.Schedule.from_sets(case.sets_words, case.sets)
-    rounded = model.run(case.adc, case.valid, schedule, case.code, case.lanes, model.Metric(rounded=True))
-    differ = np.any(rounded["mlsd"] != case.expected()["mlsd"], axis=1)
-    assert np.count_nonzero(differ) >= 10
+def test_quarter_cases_tell_the_rounded_target_apart():
+    cases = {c.name: c for c in short_cases()}
+    for name, least in (("mlsd_quarter_agree", 10), ("mlsd_quarter_l16_agree", 5)):
+        case = cases[name]
+        schedule = model.Schedule.from_sets(case.sets_words, case.sets)
+        rounded = model.run(case.adc, case.valid, schedule, case.code, case.lanes, model.Metric(rounded=True))
+        differ = np.any(rounded["mlsd"] != case.expected()["mlsd"], axis=1)
+        assert np.count_nonzero(differ) >= least, name
