@@ -347,8 +347,8 @@ way.
    * - EQ-08
      - A limit written below the coefficient in use leaves the set outside its limits until the next boundary, and a committed value beyond its limit loads as written.
      - medium
-     - Limits are shadowed and load with the commit or coefficient reset. At that edge every adapted coefficient of the new set is clamped to the limits in force and flagged.
-     - ``adapt_limit_below``, ``adapt_commit_beyond``, ``adapt_commit_beyond_update``, ``limit_commit`` (four builds), the top-level checker's limit property in every top-level test; no formal proof yet (known issues)
+     - Limits are shadowed and load with the commit or coefficient reset. At that edge every adapted coefficient of the new set is clamped to the limits in force and flagged. The formal check of the limits later found a masked coefficient whose integrator had run ahead of its value at U of 2 or more, so a boundary after a commit loaded a value beyond the new limit. The commit now clamps every integrator as well (Coefficient set, Limits).
+     - ``adapt_limit_below``, ``adapt_commit_beyond``, ``adapt_commit_beyond_update``, ``adapt_masked_limit`` (integrators ahead of their values at two commits), ``limit_commit`` (four builds), the top-level checker's limit property in every top-level test; no formal proof yet (known issues)
    * - EQ-09
      - At phases 14 and 15 the pre-cursor regressors of the last two lanes need lanes 0 and 1 of the next word, and a model written from the same text would agree with an RTL that took them from the current word.
      - low

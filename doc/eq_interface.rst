@@ -205,11 +205,14 @@ edge, after the loads of that edge, every adapted coefficient of the new set
 (committed, taken from an adaptation boundary at that edge, or held) whose
 value lies outside the limits in force after the edge is clamped to them, the
 upper limit first and then the lower one, so the lower limit wins where the
-two cross. Its integrator takes the clamped value with a zero fraction, and
-its bit of LIMIT_FLAGS and IRQ_STATUS.LIMIT are set one edge later, as for
-an update. Updates
-clamp against the limits in force (see Adaptation), so every set in use lies
-within the limits in force when it became active.
+two cross. Its integrator takes the clamped value with a zero fraction. The
+integrator of every other adapted coefficient, masked or not, is clamped at
+that edge as an update clamps it (see Adaptation), because with U of 2 or
+more it can run ahead of its value. Either clamp sets the coefficient's bit
+of LIMIT_FLAGS and IRQ_STATUS.LIMIT one edge later, as for an update.
+Updates clamp against the limits in force, so every integrator lies within
+the limits in force after every edge, and every set in use lies within the
+limits in force when it became active.
 
 Registers and flags name a coefficient by its index ``c``: ``c = j + 2`` for
 the tap ``c(j)`` (0 to 10, 2 is the main tap), 11 for ``L`` and 12 for
@@ -445,13 +448,9 @@ counter then returns to 0, and otherwise adds one. At an adaptation boundary
 every adapted coefficient, masked or not, loads the floor of its integrator
 after the edge over ``2^F`` (``I'`` where updated, ``I`` where masked) into
 its active register, unless a commit or coefficient reset at that edge loads
-it. A masked integrator is not clamped, but the value that a masked
-coefficient loads is: above ``hi`` it becomes ``hi``, then below ``lo`` it
-becomes ``lo``, with the limits in force as seen by logic at the edge, and
-the clamp sets its flag as a clamp of an update does. The integrator keeps
-its value until the next unmasked update clamps it, so a commit that
-tightens the limits of a masked coefficient whose integrator ran ahead of
-its value (U of 2 or more) cannot load a value outside them.
+it. Updates and commits keep every integrator, masked or not, within the
+limits in force (see Coefficient set), so a boundary never loads a value
+outside them.
 
 *Gears.* A fast-set counter counts adaptation boundaries up to FAST_SETS.
 The update at edge ``u`` takes the gear that logic sees at edge ``u - 1``:

@@ -399,7 +399,8 @@ class Engine:
             raise ValueError(f"write to {addr:#x} not modelled")
 
     def load_limits(self):
-        """Written limits into force, then every adapted coefficient of the new set clamped to them."""
+        """Written limits into force, then every adapted coefficient of the new set and every integrator clamped
+        to them, so that no integrator, masked or not, lies outside the limits in force."""
         for c in range(COEFS):
             if self.limit_written[c]:
                 self.limits[c] = self.limit_shadow[c]
@@ -407,11 +408,15 @@ class Engine:
         clamped = 0
         for c in self.adapted:
             lo, hi = limit_pair(c, self.limits[c])
-            value = min(self.active[c], hi)
-            value = max(value, lo)
+            value = max(min(self.active[c], hi), lo)
             if value != self.active[c]:
                 self.active[c] = value
                 self.integ[c] = value << FRAC
+                clamped |= 1 << c
+                continue
+            integ = max(min(self.integ[c], (hi << FRAC) + (1 << FRAC) - 1), lo << FRAC)
+            if integ != self.integ[c]:
+                self.integ[c] = integ
                 clamped |= 1 << c
         return clamped
 
@@ -493,14 +498,7 @@ class Engine:
                 boundaries += 1
                 self.boundary_edges.append(e)
                 for c in self.adapted:
-                    value = self.integ[c] >> FRAC
-                    if seen_mask >> c & 1:
-                        # a masked integrator is not clamped, so its value is, against the limits of this edge
-                        lo, hi = limit_pair(c, seen_limits[c])
-                        if value > hi or value < lo:
-                            value = max(min(value, hi), lo)
-                            clamped |= 1 << c
-                    self.active[c] = value
+                    self.active[c] = self.integ[c] >> FRAC
                 if self.fast_count < seen_gear[2]:
                     self.fast_count += 1
 

@@ -725,6 +725,66 @@ def phase_edge_case():
                      notes=notes)
 
 
+# INTEGRATORS AHEAD OF THEIR VALUES AT A COMMIT
+
+MASKED_LIMIT_WORDS = 240
+
+
+def masked_limit_case():
+    """U 8 on a constant record, so that c(-2) and c(-1) climb steadily and their integrators run up to two LSBs
+    ahead of their values. Each gets an upper limit equal to its value, committed while its integrator is ahead
+    of it: c(-2) is masked before the commit, c(-1) after it with no update in between, and each is masked at the
+    boundary that follows. The commit must clamp the integrators, or those boundaries load values above the
+    limits."""
+    words = MASKED_LIMIT_WORDS
+    adc = np.full((words, 112), 40, dtype=np.int64)
+    sent = np.full((words, 112), 3, dtype=np.int64)
+    held = ((1 << adapt.COEFS) - 1) & ~0b11
+    access = Access()
+    edge = access.write(0, "ADAPT_CTRL", adapt.ctrl_word(1, 3)) + APB_SPACING
+    edge = access.write(edge, "ADAPT_GEAR", adapt.gear_word(8, 8, 6144)) + APB_SPACING
+    edge = access.write(edge, "ADAPT_MASK", held) + APB_SPACING
+    access.write(edge, "IRQ_ENABLE", adapt.IRQ_LIMIT)
+
+    def probe(freeze=()):
+        case = AdaptCase("adapt_masked_limit", 112, 5, 32, reset_set(5), adc, np.ones(words, dtype=bool), sent, 0,
+                         access, freeze=freeze)
+        return case, adapt.Engine(case.stimulus())
+
+    # c(-2): limit at its value after a boundary, masked, then the commit
+    _, engine = probe()
+    engine.run()
+    first = min(b for b in engine.boundary_edges if b >= 40)
+    value = int(engine.used[first + 1][0])
+    access.exact_write(first + 1, "LIMIT0", adapt.limit_word(-512, value), 0)
+    access.exact_write(first + 3, "ADAPT_MASK", held | 0b01)
+    access.exact_write(first + 5, "COMMIT", 1)
+    access.read(first + 9, "LIMIT_FLAGS")
+    access.read(first + 11, "IRQ_STATUS")
+    access.write(first + 13, "LIMIT_FLAGS", 0x1FFF)
+    access.write(first + 15, "IRQ_STATUS", IRQ_ALL)
+
+    # c(-1): the commit, then no adaptation word until the mask, then the boundary
+    _, engine = probe()
+    engine.run()
+    second = min(b for b in engine.boundary_edges if b >= first + 60)
+    value = int(engine.used[second + 1][1])
+    freeze = [(second - 5, 1), (second - 1, 0)]
+    access.exact_write(second + 1, "LIMIT0", adapt.limit_word(-512, value), 1)
+    access.exact_write(second + 5, "COMMIT", 1)
+    access.exact_write(second + 7, "ADAPT_MASK", held | 0b11)
+    access.read(second + 9, "LIMIT_FLAGS")
+    access.read(second + 11, "IRQ_STATUS")
+    status_reads(access, words + 20, 5)
+    case, engine = probe(freeze)
+    case.notes = [f"constant samples of 40 (every symbol +3), U 8, MU 8, all but c(-2) and c(-1) masked; c(-2): upper"
+                  f" limit at its value written at {first + 1}, masked at {first + 3}, committed at {first + 5};"
+                  f" c(-1): upper limit written at {second + 1}, committed at {second + 5}, no adaptation word updates"
+                  f" at edges {second + 6}-{second + 9} (adapt_freeze for words {second - 5}-{second - 2}), masked at"
+                  f" {second + 7}"]
+    return case
+
+
 # GAIN RECORDS WITH ADAPTATION
 
 def gain_adapt_case(channel_words, chan, name, record, solution, mask, words, post=5):
@@ -784,6 +844,7 @@ def specs(channel_set, channel_words, gain_words):
     out["adapt_mode_switch"] = lambda: mode_switch_case(channel_words, noisy(channel_set[COLD_CHANNEL]))
     out["adapt_gap"] = lambda: gap_case(channel_words, chan)
     out["adapt_gap_lane0"] = lambda: gap_lane0_case(channel_words, chan)
+    out["adapt_masked_limit"] = masked_limit_case
     out["adapt_monitor"] = lambda: monitor_case(channel_words, noisy(channel_set[COLD_CHANNEL]))
     out["adapt_gear"] = lambda: gear_case(channel_words, chan)
     out["adapt_reset_coef"] = lambda: reset_coef_case(channel_words, chan)

@@ -302,7 +302,8 @@ def test_shared_constants_follow_the_include_files():
     assert (ADDR["LIMIT0"], ADDR["MON_STATUS"]) == (0x0C0, 0x08C)
 
 
-@pytest.mark.parametrize("name", ["adapt_commit", "adapt_limits", "adapt_h1_limit", "adapt_gap_lane0"])
+@pytest.mark.parametrize("name", ["adapt_commit", "adapt_limits", "adapt_h1_limit", "adapt_gap_lane0",
+                                  "adapt_masked_limit"])
 def test_scenario_lines_follow_the_format(name):
     from . import adapt_cases, channels, gen_cases
     case = adapt_cases.specs(channels.read(), gen_cases.channel_words, 3)[name]()
@@ -496,13 +497,35 @@ def test_gap_lane0_case_puts_lane_0_after_reset_and_gaps():
     assert sum(before[n] % adapt.STRIDE != 0 for n in firsts) >= 2
 
 
-def test_masked_boundary_clamps_the_value_it_loads():
-    # U 4: the update at 12 moves the integrator of c(-2) to -5 while its value stays 0; c(-2) is masked from 13,
-    # and limits [0, 0] committed at 14 leave the value 0 alone. The boundary at 15 loads the masked integrator,
-    # -5, which is clamped to 0 and flagged at 16; the integrator itself keeps -5.
+def test_commit_clamps_an_integrator_ahead_of_its_value():
+    # U 4: the update at 12 moves the integrator of c(-2) to -5 while its value stays 0; c(-2) is masked from 13.
+    # Limits [0, 0] committed at 14 leave the value 0 alone but clamp the integrator to 0, flagged at 15, so the
+    # masked boundary at 15 loads 0.
     writes = {8: (ADDR["LIMIT0"], adapt.limit_word(0, 0)), 12: (ADDR["ADAPT_MASK"], 1), 14: (ADDR["COMMIT"], 1)}
-    engine, _, got = run(writes=writes, u_log2=2, reads=[(16, ADDR["LIMIT_FLAGS"]), (18, ADDR["LIMIT_FLAGS"])])
+    reads = [(15, ADDR["LIMIT_FLAGS"]), (17, ADDR["LIMIT_FLAGS"])]
+    engine, _, got = run(writes=writes, u_log2=2, reads=reads)
     assert 15 in engine.boundary_edges and 12 not in engine.boundary_edges
     assert [used(engine, w, 0) for w in (15, 16, 20)] == [0, 0, 0]
-    assert got[(16, ADDR["LIMIT_FLAGS"])] == 0 and got[(18, ADDR["LIMIT_FLAGS"])] == 1
-    assert engine.integ[0] >> adapt.FRAC == -5
+    assert got[(15, ADDR["LIMIT_FLAGS"])] == 0 and got[(17, ADDR["LIMIT_FLAGS"])] == 1
+    assert engine.integ[0] == 0
+
+
+def test_commit_clamps_integrators_to_crossed_limits():
+    # the same with limits [3, -3] on c(-2) and h1 both crossed: the lower limit wins for the value (h1 at 1 after
+    # the update at 12 is committed at 14 with 3, c(-2) at 0 too) and the integrators restart there
+    writes = {6: (ADDR["LIMIT0"], adapt.limit_word(3, -3)), 8: (ADDR["LIMIT0"] + 4 * H1, adapt.limit_word(3, -3, H1)),
+              12: (ADDR["ADAPT_MASK"], 1 | 1 << H1), 14: (ADDR["COMMIT"], 1)}
+    engine, _, _ = run(writes=writes, u_log2=2)
+    assert [used(engine, w, 0) for w in (15, 16, 20)] == [3, 3, 3]
+    assert engine.integ[0] == 3 << adapt.FRAC and engine.integ[H1] == 3 << adapt.FRAC
+
+
+def test_masked_limit_case_clamps_integrators_at_its_commits():
+    from . import adapt_cases
+    case = adapt_cases.masked_limit_case()
+    engine, _, _, _, reads = case.expected()
+    flags = [data for _, addr, data in reads if addr == ADDR["LIMIT_FLAGS"]]
+    assert flags[:2] == [1, 2]
+    limits = [adapt.limit_pair(c, engine.limits[c])[1] for c in (0, 1)]
+    assert all(engine.used[w][c] <= limits[c] for c in (0, 1) for w in range(150, adapt_cases.MASKED_LIMIT_WORDS))
+    assert engine.used[adapt_cases.MASKED_LIMIT_WORDS - 1][1] == limits[1]
