@@ -478,9 +478,9 @@ def gap_lane0_valid():
     return valid
 
 
-def gap_lane0_case(channel_words, chan):
+def gap_lane0_case(channel_words, chan, name="adapt_gap_lane0", lanes=112):
     access = Access()
-    setup(access, 112, win=5)
+    setup(access, lanes, win=5)
     status_reads(access, 200, 5)
     status_reads(access, GAP_LANE0_WORDS + 20, 5)
     valid = gap_lane0_valid()
@@ -488,8 +488,9 @@ def gap_lane0_case(channel_words, chan):
     notes = [f"adc_valid low for words 0-{GAP_LANE0_FIRST - 1} and "
              + ", ".join(f"{g - np.argmax(valid[g - 1::-1])}-{g - 1}" if not valid[g - 2] else f"{g - 1}"
                          for g in gaps[1:])
-             + " while adapting, U 1; the first valid word after reset and after each gap but two has phase 0"]
-    return scenario(channel_words, chan, "adapt_gap_lane0", GAP_LANE0_WORDS, 1, access, notes, valid=valid)
+             + f" while adapting, U 1, {lanes} lanes; the first valid word after reset and after each gap but two has"
+             " phase 0"]
+    return scenario(channel_words, chan, name, GAP_LANE0_WORDS, 1, access, notes, valid=valid, lanes=lanes)
 
 
 def monitor_case(channel_words, chan):
@@ -844,6 +845,7 @@ def specs(channel_set, channel_words, gain_words):
     out["adapt_mode_switch"] = lambda: mode_switch_case(channel_words, noisy(channel_set[COLD_CHANNEL]))
     out["adapt_gap"] = lambda: gap_case(channel_words, chan)
     out["adapt_gap_lane0"] = lambda: gap_lane0_case(channel_words, chan)
+    out["adapt_gap_lane0_l16"] = lambda: gap_lane0_case(channel_words, chan, "adapt_gap_lane0_l16", 16)
     out["adapt_masked_limit"] = masked_limit_case
     out["adapt_monitor"] = lambda: monitor_case(channel_words, noisy(channel_set[COLD_CHANNEL]))
     out["adapt_gear"] = lambda: gear_case(channel_words, chan)
