@@ -301,10 +301,14 @@ adapt-sweep:
 adapt-study:
 	$(PYTHON) dv/eqmodel/adapt_study.py --write --jobs $(JOBS)
 
-# MLSD gain on the receiver-ISI copy of the channels, on the model alone over
-# records of 2^22 symbols. It rewrites dv/tests/cases/eq/rx_isi_table.txt, from
-# which the RTL slice cases are written, and does not run in CI.
-.PHONY: gain-rx-isi
+# MLSD metric variants on the channel set and its stressed copy, and the MLSD
+# gain on the receiver-ISI copy over records of 2^22 symbols, on the model
+# alone. They rewrite dv/tests/cases/eq/gain_table.txt and rx_isi_table.txt
+# (the RTL slice cases are written from the second) and do not run in CI.
+.PHONY: gain-table gain-rx-isi
+gain-table:
+	$(PYTHON) dv/eqmodel/gain.py --jobs $(JOBS)
+
 gain-rx-isi:
 	$(PYTHON) dv/eqmodel/rx_isi.py --jobs 3
 

@@ -1,7 +1,7 @@
 import argparse
 import sys
 import time
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 from multiprocessing import Pool
 from pathlib import Path
 
@@ -22,16 +22,9 @@ LANES = 112
 POST = 5
 LADDER_WORDS = (2000, 4000, 8000, 17858)    # the last is about 2e6 symbols
 DFE_ERRORS_WANTED = 200
-VARIANTS = (
-    model.Metric(63, 2),
-    model.Metric(63, 3),
-    model.Metric(63, 4),
-    model.Metric(47, 2),
-    model.Metric(47, 3),
-    model.Metric(31, 2),
-    model.Metric(31, 3),
-    model.Metric(31, 4),
-)
+WIDTHS = ((63, 2), (63, 3), (63, 4), (47, 2), (47, 3), (31, 2), (31, 3), (31, 4))
+VARIANTS = tuple(model.Metric(diff_max, shift, rounded=rounded) for rounded in (False, True)
+                 for diff_max, shift in WIDTHS)
 
 # TARGETS
 MIN_ERRORS = 100
@@ -186,19 +179,32 @@ def margin_failures(rows, reference_rows):
     return failures
 
 
+def unchanged_by_rounding(rows, variant):
+    """Whether the rounded variant makes exactly the MLSD and Viterbi errors of its quarter-LSB twin."""
+    if not variant.rounded:
+        return True
+    twin = replace(variant, rounded=False).label()
+    quarter = {(r.channel, r.condition, r.setting): (r.mlsd, r.viterbi) for r in rows if r.variant == twin}
+    return all(quarter[(r.channel, r.condition, r.setting)] == (r.mlsd, r.viterbi)
+               for r in rows if r.variant == variant.label())
+
+
 def choose(rows):
     """Narrowest variant that fails no target the provisional metric meets and keeps the margin.
 
-    Candidates are ordered by path metric bits, then branch metric bits, then the wider saturation."""
+    Candidates are ordered by path metric bits, then branch metric bits, then the wider saturation, and
+    a target rounded to whole y LSBs comes before the quarter-LSB one of the same widths, but only where
+    it changes no record's counts."""
     by_variant = {v.label(): [r for r in rows if r.variant == v.label()] for v in VARIANTS}
     provisional = by_variant[model.PROVISIONAL.label()]
     allowed = {key_of(f) for f in check(provisional)[0]}
     passing = []
     for v in VARIANTS:
         failures, _ = check(by_variant[v.label()])
-        if all(key_of(f) in allowed for f in failures) and not margin_failures(by_variant[v.label()], provisional):
+        if (all(key_of(f) in allowed for f in failures) and not margin_failures(by_variant[v.label()], provisional)
+                and unchanged_by_rounding(rows, v)):
             passing.append(v)
-    return min(passing or [model.PROVISIONAL], key=lambda v: (v.pm_bits, v.bm_bits, -v.diff_max))
+    return min(passing or [model.PROVISIONAL], key=lambda v: (v.pm_bits, v.bm_bits, -v.diff_max, not v.rounded))
 
 
 def key_of(failure):
@@ -230,7 +236,8 @@ def summary(rows):
         lines.append(f"# {v.label()}: bm {v.bm_bits} bits, pm {v.pm_bits} bits, mlsd errors {sum(r.mlsd for r in own)},"
                      f" viterbi errors {sum(r.viterbi for r in own)}, records under loss {applied['loss']},"
                      f" gain {applied['gain']}, half {applied['half']}, target failures {len(failures)},"
-                     f" margin failures {len(margin)}")
+                     f" margin failures {len(margin)}"
+                     + ("" if unchanged_by_rounding(rows, v) else ", counts changed by rounding"))
     return lines
 
 
@@ -242,7 +249,7 @@ def write_table(rows, chosen, path=TABLE_FILE):
         f"# targets: loss mlsd <= {LOSS_LIMIT} viterbi where viterbi >= {MIN_ERRORS}; gain mlsd <= dfe where dfe >="
         f" {MIN_ERRORS}, 2 mlsd <= dfe where also h1 >= {HALF_H1} and dfe/symbols <= {HALF_SER:g}",
         f"# margin for a narrower metric: mlsd <= {MARGIN_LOSS} viterbi, mlsd <= {MARGIN_GROWTH} times the"
-        f" provisional metric's",
+        f" provisional metric's; a target rounded to whole y LSBs only where it changes no record's counts",
     ]
     lines += summary(rows)
     lines.append(f"# chosen {chosen.label() if chosen else 'none'}")

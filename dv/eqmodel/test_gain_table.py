@@ -44,7 +44,7 @@ def test_gain_on_exact_partial_response():
     assert failures == []
 
 
-@pytest.mark.xfail(strict=True, reason="the table picks sat63_shift2 at the present formats, listed in the known issues")
+@pytest.mark.xfail(strict=True, reason="the table picks sat63_shift3, not the specification's sat63_shift4, listed in the known issues")
 def test_chosen_metric_follows_from_the_table():
     rows, label = gain.read_table()
     assert gain.choose(rows).label() == label
