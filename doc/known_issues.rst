@@ -98,13 +98,13 @@ Missed targets:
   (a carry-save form of the seven lane terms) is the next step.
 - MLSD gain. On the 12 channels of the requirements no detector makes an
   error in 1,999,872 symbols, so the target applies to no channel. On the
-  noise-stressed copy of the channels the MLSD makes 0.2% to 29% more symbol
-  errors than the DFE on every record with 100 or more DFE errors, both with
-  ``h1`` as solved and with ``h1`` written as 0.5 (README, Bataan-EQ
-  results). The tests ``gain_ch10`` to ``gain_ch12`` and ``gain_h05_ch08`` to
-  ``gain_h05_ch12`` check the target and are marked ``xfail``. The ch07
-  record with ``h1`` written as 0.5 has 102 DFE errors at the present
-  formats and no gain test yet. The channels
+  noise-stressed copy of the channels 9 records have 100 or more DFE errors
+  (README, Bataan-EQ results). With ``h1`` as solved the MLSD meets the
+  target on ch11 (241 errors each) and ch12 (400 against 402) and misses it
+  on ch10 (133 against 129, ``gain_ch10``). With ``h1`` written as 0.5 it
+  misses on all six, ch07 to ch12, by 7.6% to 30% (``gain_h05_ch07`` to
+  ``gain_h05_ch12``). The seven tests that miss are marked ``xfail``. The
+  channels
   carry almost no ISI after the partner's best preset, so a post-cursor in
   the target is made by the FFE and colours the noise like the target. A
   detector that whitens the noise (noise-predictive metrics) or a channel
@@ -113,25 +113,27 @@ Missed targets:
 - MLSD gain with adaptation running. On the same stressed records with the
   adaptation on, the MLSD makes as many errors as the DFE on ch11
   (``gain_adapt_ch11``, 247 each) and more on ch10 and ch12
-  (``gain_adapt_ch10``, 131 against 129, and ``gain_adapt_ch12``, 397
+  (``gain_adapt_ch10``, 132 against 129, and ``gain_adapt_ch12``, 394
   against 391). ``gain_adapt_ch09`` and ``gain_adapt_ch12`` passed with taps
   of 1/64 and the sign-sign update, and ``gain_adapt_ch10`` with taps of
   1/256 before the residual update of ``c(+1)``. All three fail now: the ch09
-  record gives 98 DFE errors, fewer than the 100 that the test needs, and
-  ch10 and ch12 miss. The RTL equals the model on all three records, which
-  come from fixed seeds and are not chosen again by their outcome, so the
-  three tests are marked ``xfail``.
-  With ``h1`` written as 0.5 and masked, the MLSD makes more errors than the
-  DFE on every record with 100 or more DFE errors (``gain_adapt_h05_ch07`` to
-  ``gain_adapt_h05_ch12``, ``xfail``). The other channels' records hold
-  fewer than 100 DFE errors and have no test. The cause is the one above.
+  record gives 98 DFE errors (MLSD 96), fewer than the 100 that the test
+  needs, and ch10 and ch12 miss. The records come from fixed seeds, and
+  neither their noise nor the DFE's errors depend on the MLSD metric, so
+  they are not chosen again, and the three tests are marked ``xfail``.
+  With ``h1`` written as 0.5 and masked, the MLSD makes 7.3% to 34% more
+  errors than the DFE on every record with 100 or more DFE errors
+  (``gain_adapt_h05_ch07`` to ``gain_adapt_h05_ch12``, ``xfail``). The other
+  channels' records hold fewer than 100 DFE errors and have no test. The
+  cause is the one above.
 - MLSD gain on the receiver-ISI copy of the channels (partner at its main
   tap alone, records of 4,194,400 symbols with 1,843 to 2,356 DFE errors,
   ``make gain-rx-isi``, README, Bataan-EQ results). With ``h1`` adapted the
-  MLSD makes more errors than the DFE on 11 of the 12 channels (MLSD/DFE
-  1.013 to 1.150) and fewer only on ch04 (0.996). With ``h1`` held at 0.5
-  it makes more on ch01 to ch09 (1.086 to 1.434) and fewer on ch10 to ch12
-  (0.906 to 0.978), but never half of the DFE's errors, although
+  MLSD makes more errors than the DFE on 9 of the 12 channels (MLSD/DFE
+  1.016 to 1.166), as many on ch01 and ch02 and fewer only on ch04 (0.996).
+  With ``h1`` held at 0.5 it makes more on ch01 to ch09 (1.082 to 1.395) and
+  fewer on ch10 to ch12 (0.886 to 0.991), but never half of the DFE's
+  errors, although
   every one of these records has a DFE error ratio below 1e-3. The model test
   ``test_rx_isi_gain`` checks the table and is marked ``xfail``. The pulses
   of the channel set already include the channel generator's fixed receive
@@ -141,34 +143,34 @@ Missed targets:
   target, as on the stressed copy. A copy that also drops the generator's
   receive FFE would leave the post-cursors to Bataan-EQ, and that is a change
   of the plan.
-- The gain table of the model, remade at taps of 1/256 with ``L`` and ``P``
-  in quarter y LSBs (``python3 dv/eqmodel/gain.py``), no longer chooses the
-  metric of the specification (saturation at 63, 4 bits dropped) but the
-  provisional one with 2 bits dropped. With 4 bits dropped the MLSD makes
-  more errors than the DFE on the stressed ch07 and ch08 records with ``h1``
-  as solved (335 against 334, 242 against 239), where the provisional metric
-  makes at most the DFE's, and the table's rule admits no metric that misses
-  where the provisional one meets. The test
-  ``test_chosen_metric_follows_from_the_table`` is marked ``xfail``. Both
-  metrics miss the gain target on most stressed records and differ by a few
-  errors, so the specification keeps its metric and the choice is open.
+- MLSD gain on the longer records of the model's gain table (``make
+  gain-table``, stressed copy over 223,776 to 1,999,872 symbols, README,
+  Bataan-EQ results). With the metric of the specification the MLSD misses
+  the target on 17 of the 28 records that qualify: the 12 stressed records
+  with ``h1`` written as 0.5 (MLSD/DFE 1.10 to 1.59) and 5 of the 10 with
+  ``h1`` as solved (ch05, ch06, ch07, ch11 and ch12, by 1 to 12 errors).
+  Every exact partial-response record meets it. The cause is the one above.
+- The gain table does not choose the metric of the specification
+  (difference in quarter y LSBs saturated at 63 y LSBs, 4 bits of the square
+  dropped) but the same metric with 3 bits dropped (9-bit branch and 14-bit
+  path metrics). Its rule admits no metric that misses a target which the
+  provisional metric (2 bits dropped) meets. With 4 bits dropped the
+  stressed ch11 record with ``h1`` as solved gives 1,084 MLSD errors against
+  the DFE's 1,082, where 2 and 3 bits dropped give 1,082. On the other hand
+  4 bits meet the target on the stressed ch04 record (132 each), where 2 and
+  3 bits give 133. The three metrics miss on 17 records each and differ by
+  0.1% in total (23,874, 23,865 and 23,896 errors). The test
+  ``test_chosen_metric_follows_from_the_table`` is marked ``xfail``, and the
+  specification keeps its metric until the choice is made.
 - The rule of half the DFE's errors (``h1`` of 0.4 or more and a DFE error
-  ratio of 1e-3 or less) is checked on the model's gain table, where only
-  the exact partial-response rows qualify and meet it, and on the table of
-  the receiver-ISI copy, where the 12 records with ``h1`` held at 0.5
-  qualify and miss it (above). The 400-word RTL
-  records never qualify, because every one with 100 DFE errors has a ratio
-  above 1e-3.
-
-- The MLSD targets are rounded to whole y LSBs. The specification allows
-  that only where the model shows the gain and loss figures unchanged. The
-  loss is unchanged (the MLSD equals the whole-record Viterbi on every record
-  with either target), but the MLSD errors on the stressed records move by
-  0.4% to 1.0%, and of the 10 stressed records that qualify for the gain
-  target 7 miss "at most the DFE's errors" with the rounded target against 5
-  with the quarter-LSB one. The model has both targets
-  (``Metric(rounded=False)``); the quarter-LSB target in the MLSD is not yet
-  built.
+  ratio of 1e-3 or less) is checked on the model's gain table and on the
+  table of the receiver-ISI copy. In the gain table it applies to five
+  records: the exact partial response with ``h1`` of 0.5 at 1.9e-4 meets it
+  (36 MLSD against 378 DFE errors), and the stressed ch01, ch02, ch04 and
+  ch05 records with ``h1`` written as 0.5 miss it (MLSD/DFE 1.42 to 1.59).
+  In the receiver-ISI table the 12 records with ``h1`` held at 0.5 qualify
+  and miss it (above). The 400-word RTL records never qualify, because every
+  one with 100 DFE errors has a ratio above 1e-3.
 
 Checks not yet run:
 
