@@ -104,12 +104,11 @@ Missed targets:
   on ch10 (133 against 129, ``gain_ch10``). With ``h1`` written as 0.5 it
   misses on all six, ch07 to ch12, by 7.6% to 30% (``gain_h05_ch07`` to
   ``gain_h05_ch12``). The seven tests that miss are marked ``xfail``. The
-  channels
-  carry almost no ISI after the partner's best preset, so a post-cursor in
-  the target is made by the FFE and colours the noise like the target. A
-  detector that whitens the noise (noise-predictive metrics) or a channel
-  set with the partner at a weaker preset would be needed, and both change
-  the plan.
+  channels carry almost no ISI after the partner's best preset, so a
+  post-cursor in the target is made by the FFE and colours the noise like
+  the target. A detector that whitens the noise (noise-predictive metrics)
+  or a channel set with the partner at a weaker preset would be needed, and
+  both change the plan.
 - MLSD gain with adaptation running. On the same stressed records with the
   adaptation on, the MLSD makes as many errors as the DFE on ch11
   (``gain_adapt_ch11``, 247 each) and more on ch10 and ch12
@@ -133,35 +132,36 @@ Missed targets:
   1.016 to 1.166), as many on ch01 and ch02 and fewer only on ch04 (0.996).
   With ``h1`` held at 0.5 it makes more on ch01 to ch09 (1.082 to 1.395) and
   fewer on ch10 to ch12 (0.886 to 0.991), but never half of the DFE's
-  errors, although
-  every one of these records has a DFE error ratio below 1e-3. The model test
-  ``test_rx_isi_gain`` checks the table and is marked ``xfail``. The pulses
-  of the channel set already include the channel generator's fixed receive
-  FFE, which cancels the first two post-cursors, so the copy carries only
-  pre-cursor ISI. The adapted ``h1`` stays between -0.07 and +0.01, and a
-  held ``h1`` of 0.5 is made by the FFE, which colours the noise like the
-  target, as on the stressed copy. A copy that also drops the generator's
-  receive FFE would leave the post-cursors to Bataan-EQ, and that is a change
-  of the plan.
-- MLSD gain on the longer records of the model's gain table (``make
-  gain-table``, stressed copy over 223,776 to 1,999,872 symbols, README,
-  Bataan-EQ results). With the metric of the specification the MLSD misses
-  the target on 17 of the 28 records that qualify: the 12 stressed records
-  with ``h1`` written as 0.5 (MLSD/DFE 1.10 to 1.59) and 5 of the 10 with
-  ``h1`` as solved (ch05, ch06, ch07, ch11 and ch12, by 1 to 12 errors).
-  Every exact partial-response record meets it. The cause is the one above.
-- The gain table does not choose the metric of the specification
-  (difference in quarter y LSBs saturated at 63 y LSBs, 4 bits of the square
-  dropped) but the same metric with 3 bits dropped (9-bit branch and 14-bit
-  path metrics). Its rule admits no metric that misses a target which the
+  errors, although every one of these records has a DFE error ratio below
+  1e-3. The model test ``test_rx_isi_gain`` checks the table and is marked
+  ``xfail``. The pulses of the channel set already include the channel
+  generator's fixed receive FFE, which cancels the first two post-cursors,
+  so the copy carries only pre-cursor ISI. The adapted ``h1`` stays between
+  -0.07 and +0.01, and a held ``h1`` of 0.5 is made by the FFE, which
+  colours the noise like the target, as on the stressed copy. A copy that
+  also drops the generator's receive FFE would leave the post-cursors to
+  Bataan-EQ, and that is a change of the plan.
+- MLSD gain on the longer records of the model's gain table
+  (``make gain-table``, stressed copy over 223,776 to 1,999,872 symbols,
+  README, Bataan-EQ results). With the metric of the specification the MLSD
+  misses the target on 17 of the 28 records that qualify: the 12 stressed
+  records with ``h1`` written as 0.5 (MLSD/DFE 1.10 to 1.59) and 5 of the 10
+  with ``h1`` as solved (ch05, ch06, ch07, ch11 and ch12, by 1 to 12
+  errors). Every exact partial-response record meets it. The cause is the
+  one above.
+- The gain table does not choose the metric of the specification (difference
+  in quarter y LSBs saturated at 63 y LSBs, 4 bits of the square dropped)
+  but the same metric with 3 bits dropped (9-bit branch and 14-bit path
+  metrics). Its rule admits no metric that misses a target which the
   provisional metric (2 bits dropped) meets. With 4 bits dropped the
   stressed ch11 record with ``h1`` as solved gives 1,084 MLSD errors against
   the DFE's 1,082, where 2 and 3 bits dropped give 1,082. On the other hand
   4 bits meet the target on the stressed ch04 record (132 each), where 2 and
   3 bits give 133. The three metrics miss on 17 records each and differ by
-  0.1% in total (23,874, 23,865 and 23,896 errors). The test
-  ``test_chosen_metric_follows_from_the_table`` is marked ``xfail``, and the
-  specification keeps its metric until the choice is made.
+  0.1% in total (23,874, 23,865 and 23,896 errors with 2, 3 and 4 bits
+  dropped). The test ``test_chosen_metric_follows_from_the_table`` is marked
+  ``xfail``, and the specification keeps its metric until the choice is
+  made.
 - The rule of half the DFE's errors (``h1`` of 0.4 or more and a DFE error
   ratio of 1e-3 or less) is checked on the model's gain table and on the
   table of the receiver-ISI copy. In the gain table it applies to five
