@@ -67,16 +67,6 @@ Open design issues:
   second update after it. The rule keeps the late APB strobe out of the step
   shift, which missed the clock by 47.6 ps at full size when the update took
   the gear of its own edge.
-- ``h1`` held at a limit instead of by its mask bit leaves ``c(+1)`` on the
-  residual regressor, whose fixed point then differs from the MMSE for the
-  held ``h1`` (design review EQ-10, 3.8 dB in the reviewer's case). The
-  proposed fix selects the plain regressor also while ``h1`` sits at a limit
-  and its update points beyond it, and changes the specification, the model
-  and the adaptation unit. Until then software should hold ``h1`` by its
-  mask bit, not by its limits.
-- On the first valid word after reset or after invalid words, lane 0's
-  residual is ``3L`` instead of the zero of the plain regressor (design review
-  EQ-13). It adds one biased lane to one update in 16 phases after each gap.
 - The clock-gate enables of the adaptation and the monitor come from
   registers outside their gates, but the elaboration check of synthesis
   still reports every register that feeds a gate enable. The 15 reports are
@@ -159,16 +149,6 @@ Missed targets:
   qualify and miss it (above). The 400-word RTL
   records never qualify, because every one with 100 DFE errors has a ratio
   above 1e-3.
-
-- The MLSD targets are rounded to whole y LSBs. The specification allows
-  that only where the model shows the gain and loss figures unchanged. The
-  loss is unchanged (the MLSD equals the whole-record Viterbi on every record
-  with either target), but the MLSD errors on the stressed records move by
-  0.4% to 1.0%, and of the 10 stressed records that qualify for the gain
-  target 7 miss "at most the DFE's errors" with the rounded target against 5
-  with the quarter-LSB one. The model has both targets
-  (``Metric(rounded=False)``); the quarter-LSB target in the MLSD is not yet
-  built.
 
 Checks not yet run:
 
