@@ -397,14 +397,14 @@ post-cursor taps reach into the invalid word and are 0 already, and its
 terms of ``L`` and the pre-cursor taps are kept.
 
 *Held h1.* At the update edge ``u``, ``h1`` is held when its ADAPT_MASK bit
-(bit 12) is 1, or when the integer part of its integrator,
-``floor(I / 2^F)`` as it stands after edge ``u - 1``, equals its lower or
-its upper limit. The mask and the limits are those in force as seen by
-logic at edge ``u``, the same that mask and clamp the update of ``h1``, so a
-commit at edge ``u - 1`` that loads limits or clamps ``h1`` counts from the
-update at ``u``. ``h1`` at a limit is held even when its update points back
-inside, because the select then compares registers only and waits for no
-sum.
+(bit 12) is 1, or when the integer part of its integrator (see
+Integrators), ``floor(I / 2^F)`` as it stands after edge ``u - 1``, equals
+its lower or its upper limit in force. The mask bit and the limits are those
+seen by logic at edge ``u``, the same that mask and clamp the update of
+``h1``, so a commit at edge ``u - 1`` that loads limits or clamps ``h1``
+counts from the update at ``u``. ``h1`` at a limit is held even when its
+update points back inside, because the select then compares registers only
+and waits for no sum.
 
 The tap ``c(+1)`` regresses on the residual because ``x(k - 1)`` is nearly a
 multiple of ``a(k - 1)``. On ``x(k - 1)`` the pair ``c(+1)`` and ``h1`` can
