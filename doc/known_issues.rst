@@ -160,16 +160,6 @@ Missed targets:
   records never qualify, because every one with 100 DFE errors has a ratio
   above 1e-3.
 
-- The MLSD targets are rounded to whole y LSBs. The specification allows
-  that only where the model shows the gain and loss figures unchanged. The
-  loss is unchanged (the MLSD equals the whole-record Viterbi on every record
-  with either target), but the MLSD errors on the stressed records move by
-  0.4% to 1.0%, and of the 10 stressed records that qualify for the gain
-  target 7 miss "at most the DFE's errors" with the rounded target against 5
-  with the quarter-LSB one. The model has both targets
-  (``Metric(rounded=False)``); the quarter-LSB target in the MLSD is not yet
-  built.
-
 Checks not yet run:
 
 - Two of the four Bataan-EQ properties are proved (output select and DFE).

@@ -22,11 +22,7 @@ module beq_mlsd #(
   localparam integer TARGET_W = ((BEQ_LEVEL_W + 2 > BEQ_ISI_W + 1) ?
       BEQ_LEVEL_W + 2 : BEQ_ISI_W + 1) + 2;
   localparam integer HALF_TARGETS = TRANSITIONS / 2;
-  localparam integer ROUNDED_W = TARGET_W - BEQ_LEVEL_FRAC;
-  localparam integer TARGET_BUS_W = HALF_TARGETS * ROUNDED_W;
-  localparam integer STEP_BUS_W = TARGET_BUS_W + HALF_TARGETS;
-  localparam [TARGET_W-1:0] ROUND_HALF = 1 << (BEQ_LEVEL_FRAC - 1);
-  localparam [BEQ_LEVEL_FRAC-1:0] TIE_FRACTION = ROUND_HALF[BEQ_LEVEL_FRAC-1:0];
+  localparam integer TARGET_BUS_W = HALF_TARGETS * TARGET_W;
   localparam integer CLIP_W = $clog2(BEQ_DIFF_MAX + 1);
   localparam integer DISTANCE_BUS_W = TRANSITIONS * CLIP_W;
   localparam integer BRANCH_MAX = (BEQ_DIFF_MAX * BEQ_DIFF_MAX) >> BEQ_BM_SHIFT;
@@ -129,15 +125,12 @@ module beq_mlsd #(
   endgenerate
 
   // TARGETS
-  // Half of the rounded targets travel with the word, one delay a step, each
-  // with a tie bit set where L*a + P*b lies half way between two y LSBs. The
-  // other half are their mirrors, T(-a, -b) = tie - T(a, b), because rounding
-  // half up moves both of a tied pair up.
+  // Half of the targets L*a + P*b travel with the word in quarter y LSBs, one
+  // delay a step. The other half are their negatives.
   wire signed [TARGET_W-1:0] level = {{(TARGET_W - BEQ_LEVEL_W) {1'b0}}, y_level};
   wire signed [TARGET_W-1:0] isi = {{(TARGET_W - BEQ_ISI_W) {y_isi[BEQ_ISI_W-1]}}, y_isi};
   wire [TARGET_BUS_W-1:0] target_now;
-  wire [HALF_TARGETS-1:0] tie_now;
-  reg [STEP_BUS_W*BEQ_WINDOW-1:0] target_q;
+  reg [TARGET_BUS_W*BEQ_WINDOW-1:0] target_q;
 
   genvar q;
   genvar p;
@@ -147,19 +140,14 @@ module beq_mlsd #(
         localparam signed [TARGET_W-1:0] NEXT_AMPLITUDE = 2 * q - 3;
         localparam signed [TARGET_W-1:0] PREVIOUS_AMPLITUDE = 2 * p - 3;
         localparam integer INDEX = q * BEQ_STATES + p;
-        wire signed [TARGET_W-1:0] exact = NEXT_AMPLITUDE * level + PREVIOUS_AMPLITUDE * isi;
-        // The shift drops the fraction.
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [TARGET_W-1:0] rounded = exact + ROUND_HALF;
-        /* verilator lint_on UNUSEDSIGNAL */
-        assign target_now[INDEX*ROUNDED_W+:ROUNDED_W] = rounded[TARGET_W-1:BEQ_LEVEL_FRAC];
-        assign tie_now[INDEX] = exact[BEQ_LEVEL_FRAC-1:0] == TIE_FRACTION;
+        assign target_now[INDEX*TARGET_W+:TARGET_W] = NEXT_AMPLITUDE * level +
+            PREVIOUS_AMPLITUDE * isi;
       end
     end
   endgenerate
 
   always @(posedge gclk) begin
-    target_q <= {target_q[0+:STEP_BUS_W*(BEQ_WINDOW-1)], tie_now, target_now};
+    target_q <= {target_q[0+:TARGET_BUS_W*(BEQ_WINDOW-1)], target_now};
   end
 
   // TRELLIS
@@ -170,9 +158,7 @@ module beq_mlsd #(
   genvar window;
   generate
     for (step = 0; step < BEQ_WINDOW; step = step + 1) begin : g_step
-      wire [  STEP_BUS_W-1:0] step_targets = target_q[step*STEP_BUS_W+:STEP_BUS_W];
-      wire [TARGET_BUS_W-1:0] target = step_targets[0+:TARGET_BUS_W];
-      wire [HALF_TARGETS-1:0] tie = step_targets[TARGET_BUS_W+:HALF_TARGETS];
+      wire [TARGET_BUS_W-1:0] target = target_q[step*TARGET_BUS_W+:TARGET_BUS_W];
 
       for (window = 0; window < WINDOWS; window = window + 1) begin : g_window
         localparam integer OFFSET = BEQ_BLOCK * window - BEQ_WARMUP + step;
@@ -191,7 +177,6 @@ module beq_mlsd #(
         beq_mlsd_branch u_branch (
             .sample  (sample),
             .target  (target),
-            .tie     (tie),
             .distance(distance)
         );
 

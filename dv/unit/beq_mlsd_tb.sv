@@ -12,6 +12,8 @@ module beq_mlsd_tb #(
   localparam int LATENCY = BEQ_LAT_MLSD - BEQ_LAT_FFE;
   localparam int MAX_WORDS = 1200;
   localparam int MIN_CHECKED = 150;
+  localparam int DISTANCE_MAX = 252;  // quarter y LSBs
+  localparam int SQUARE_SHIFT = 8;
 
   // DUT
   logic                       clk = 1'b0;
@@ -56,21 +58,21 @@ module beq_mlsd_tb #(
     return word_y[word][k-word*LANES];
   endfunction
 
-  // L and P are in quarters of a y LSB, and the target is rounded half up to
-  // whole y LSBs.
-  int ties = 0;
+  // L, P and the target are in quarters of a y LSB, and so is the distance
+  // 4y - (L*a + P*b).
+  int fractions = 0;
 
   function automatic int target(int level, int isi, int next, int previous);
     int exact = level * (2 * next - 3) + isi * (2 * previous - 3);
-    if (exact % 4 == 2 || exact % 4 == -2) ties++;
-    return (exact + 2) >>> 2;
+    if (exact % 4 != 0) fractions++;
+    return exact;
   endfunction
 
   function automatic int branch_metric(int y, int level, int isi, int next, int previous);
-    int error = y - target(level, isi, next, previous);
+    int error = 4 * y - target(level, isi, next, previous);
     int clipped = (error < 0) ? -error : error;
-    if (clipped > BEQ_DIFF_MAX) clipped = BEQ_DIFF_MAX;
-    return (clipped * clipped) >> BEQ_BM_SHIFT;
+    if (clipped > DISTANCE_MAX) clipped = DISTANCE_MAX;
+    return (clipped * clipped) >> SQUARE_SHIFT;
   endfunction
 
   // Decisions of block b of word w as level indices, symbol 0 of the block first.
@@ -234,9 +236,9 @@ module beq_mlsd_tb #(
     run_words(100, 0, 1'b1);
     run_words(LATENCY + 2, 1, 1'b1);
 
-    $display("%0d words checked, %0d with a mismatch, %0d gated edges checked, %0d tied targets",
-             checked, errors, gated_checks, ties);
-    if (errors == 0 && checked >= MIN_CHECKED && gated_checks > 0 && ties > 0) begin
+    $display("%0d words checked, %0d with a mismatch, %0d gated edges checked, %0d fractional targets",
+             checked, errors, gated_checks, fractions);
+    if (errors == 0 && checked >= MIN_CHECKED && gated_checks > 0 && fractions > 0) begin
       $display("PASSED");
     end else begin
       $error("FAILED");

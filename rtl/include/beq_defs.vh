@@ -37,8 +37,8 @@ localparam integer BEQ_WARMUP     = 8;
 localparam integer BEQ_DEPTH      = 8;
 localparam integer BEQ_WINDOW     = BEQ_WARMUP + BEQ_BLOCK + BEQ_DEPTH;
 localparam integer BEQ_STATES     = 4;
-localparam integer BEQ_DIFF_MAX   = 63;       // |y - target| saturates here
-localparam integer BEQ_BM_SHIFT   = 4;        // squared difference LSBs dropped
+localparam integer BEQ_DIFF_MAX   = 252;      // |4y - L*a - P*b| saturates here, quarter y LSBs
+localparam integer BEQ_BM_SHIFT   = 8;        // squared difference LSBs dropped
 localparam integer BEQ_BM_W       = 8;
 localparam integer BEQ_PM_W       = 13;       // 32 saturated branch metrics fit
 
