@@ -372,10 +372,15 @@ differences above:
 - The bench read every case inside each test that loads one, and Verilator
   inlines a task at each of its calls, so the test coroutine was 32 MB of
   C++. The case is now read by one process of the bench, in both simulators.
-- ``irq_basic`` fails at 32 lanes in the simulator as well as in Verilator
-  (the clamped update of its single word raises no LIMIT event), while it
-  passes at 112 and 16 lanes. The coverage list runs it in the 16-lane build
-  only, and the failure is listed in the known issues.
+- ``irq_basic`` failed at 32 lanes, in the simulator and in Verilator, and
+  the fault was the test's. Its words were random, and the update sum of
+  ``L`` adds one odd term for each sampled lane, so it cannot be 0 at one or
+  seven sampled lanes (16 and 112 lanes) but can at an even number. At 32
+  lanes the second word's lanes 1 and 17 decided +1 and -1, both with an
+  error sign of 0, so ``L`` had no update to clamp. The test now sends words
+  of equal samples that every sampled lane decides as +3 with an error of
+  0, and the top-level list runs it at 32 to 96 lanes as well. The coverage
+  list still runs it in the 16-lane build only.
 - A covergroup bin whose value is computed from a parameter stops Verilator
   with an internal fault, so the clamp bins are written as numbers.
 
