@@ -197,10 +197,9 @@ module beq_regs #(
   // access phases, so the written flags cannot change in between.
   // Address, direction and data hold from the setup phase, so the decode, the
   // error and the write and commit qualifiers are registered at every edge of
-  // a transfer that does not complete there. Only PSEL and PENABLE then reach
-  // the registers and the coefficient loads in the access phase, which keeps
-  // the input paths short. These flops have no reset so that a transfer held
-  // across a reset still completes in the first cycle out of it.
+  // a transfer that does not complete there. These flops have no reset so
+  // that a transfer held across a reset still completes in the first cycle
+  // out of it.
   wire                 coef_written;
   wire [MAP_WORDS-1:0] word_hot_next;
   wire                 mapped_next;
@@ -235,9 +234,10 @@ module beq_regs #(
 
   // COMPLETION AHEAD OF THE ACCESS PHASE
   // Under APB3 a transfer that is pending at one edge completes at the next
-  // one outside reset, so the strobes that reach the adaptation are taken
-  // from this flop and the setup decode alone. The port's PSEL and PENABLE
-  // then stay out of the update path, which leaves them late in the cycle.
+  // one outside reset, so every write strobe is taken from this flop and the
+  // setup decode alone. PSEL and PENABLE then reach only PRDATA and PSLVERR,
+  // because they arrive late in the cycle and would otherwise drive the
+  // enables of every register and shadow.
   reg armed_q;
 
   always @(posedge clk) begin
@@ -259,7 +259,7 @@ module beq_regs #(
   wire write_irq_enable;
   wire write_mse_thr;
 
-  assign write_ok = access & write_q;
+  assign write_ok = complete & write_q;
   assign write_ctrl = write_ok & word_hot_q[A_CTRL];
   assign write_mode = write_ok & word_hot_q[A_MODE];
   assign write_drop = write_ok & word_hot_q[A_DROP_COUNT];
@@ -399,9 +399,7 @@ module beq_regs #(
   ) u_coef (
       .clk           (clk),
       .rst_n         (rst_n),
-      .access        (access),
       .complete      (complete),
-      .complete_write(complete & write_q),
       .write         (write_ok),
       .pwdata        (pwdata),
       .tap_hot       (word_hot_q[A_TAP0+:BEQ_MAX_TAPS]),
@@ -461,7 +459,7 @@ module beq_regs #(
   assign mu_fast = mu_fast_q;
   assign mu_slow = mu_slow_q;
   assign fast_sets = fast_sets_q;
-  assign gear_restart = complete & write_q & word_hot_q[A_ADAPT_GEAR];
+  assign gear_restart = write_gear;
   assign coef_reset = complete & coef_reset_q;
   assign commit = complete & (commit_q | coef_reset_q);
   assign mon_enable = mon_enable_q;

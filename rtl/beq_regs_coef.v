@@ -5,9 +5,7 @@ module beq_regs_coef #(
 ) (
     clk,
     rst_n,
-    access,
     complete,
-    complete_write,
     write,
     pwdata,
     tap_hot,
@@ -44,11 +42,9 @@ module beq_regs_coef #(
   input wire clk;
   input wire rst_n;
 
-  // APB access, decoded in beq_regs
-  input wire access;
-  input wire complete;  // the access phase of a pending transfer, from flops
-  input wire complete_write;  // the same for a write that is not refused
-  input wire write;
+  // APB access, decoded in beq_regs from flops
+  input wire complete;  // the access phase of a pending transfer
+  input wire write;  // the same for a write that is not refused
   input wire [DATA_W-1:0] pwdata;
   input wire [BEQ_MAX_TAPS-1:0] tap_hot;  // TAP0 to TAP10 words
   input wire level_hot;
@@ -89,7 +85,7 @@ module beq_regs_coef #(
 
   wire [DATA_W*NCOEF-1:0] read_parts;
   wire [       NCOEF-1:0] written_each;
-  wire                    set_edge = access & (commit | coef_reset);
+  wire                    set_edge = complete & (commit | coef_reset);
 
   // PER COEFFICIENT
   // RTL index c holds the taps first, then L and h1. Register bits and words
@@ -125,13 +121,13 @@ module beq_regs_coef #(
         if (!rst_n) begin
           shadow_q  <= RESET_VALUE;
           written_q <= 1'b0;
-        end else if (access && coef_reset) begin
+        end else if (complete && coef_reset) begin
           shadow_q  <= RESET_VALUE;
           written_q <= 1'b0;
         end else if (write && coef_hot) begin
           shadow_q  <= pwdata[WIDTH-1:0];
           written_q <= 1'b1;
-        end else if (access && commit) begin
+        end else if (complete && commit) begin
           written_q <= 1'b0;
         end
       end
@@ -212,7 +208,7 @@ module beq_regs_coef #(
 
         assign written_each[c] = written_q | limit_written_q;
         assign mask[c] = mask_q;
-        assign mask_next[c] = (complete_write & mask_hot) ? pwdata[BIT] : mask_q;
+        assign mask_next[c] = (write & mask_hot) ? pwdata[BIT] : mask_q;
         assign limit_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {{(BEQ_COEF_W - WIDTH) {SIGNED && lower_q[WIDTH-1]}}, lower_q};
         assign limit_upper[c*BEQ_COEF_W+:BEQ_COEF_W] = {{(BEQ_COEF_W - WIDTH) {SIGNED && upper_q[WIDTH-1]}}, upper_q};
         assign next_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {
