@@ -916,6 +916,7 @@ module beq_tb #(
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("CASES=%s", case_dir));
     verbose = $test$plusargs("VERBOSE");
+    void'($value$plusargs("REPORT_LIMIT=%d", report_limit));
     u_apb.verbose = verbose;
     max_cycles = 20000;
     fixed_watchdog = $value$plusargs("MAX_CYCLES=%d", max_cycles);

@@ -138,6 +138,62 @@ function automatic int case_access_after(logic [11:0] address, bit write, int af
   return -1;
 endfunction
 
+// Value of a register of the loaded case as logic sees it at the edge of
+// word w, from its reset value and the case's writes before that edge.
+function automatic logic [31:0] case_register_at(logic [11:0] address, logic [31:0] reset, int w);
+  logic [31:0] value = reset;
+  int          last = -1;
+  foreach (u_case.apb_edge[i])
+    if (u_case.apb_write[i] && u_case.apb_addr[i] == address && u_case.apb_edge[i] < w && u_case.apb_edge[i] >= last) begin
+      value = u_case.apb_data[i];
+      last = u_case.apb_edge[i];
+    end
+  return value;
+endfunction
+
+function automatic bit case_freeze_at(int w);
+  bit value = 0;
+  foreach (u_case.freeze_word[i]) if (u_case.freeze_word[i] <= w) value = u_case.freeze_value[i];
+  return value;
+endfunction
+
+function automatic bit case_adaptation_word(int w);
+  logic [31:0] control = case_register_at(BEQ_REG_ADAPT_CTRL, 32'h0, w);
+  return u_case.valid[w] && !case_freeze_at(w) && control[0];
+endfunction
+
+// Adaptation words whose lane 0 is sampled and follows reset (first) or
+// invalid words (after a gap).
+task automatic lane0_restarts(output int first, output int after_gap);
+  int valid_before = 0;
+  first = 0;
+  after_gap = 0;
+  for (int w = 0; w < u_case.words(); w++) begin
+    if (!u_case.valid[w]) continue;
+    if (valid_before % 16 == 0 && case_adaptation_word(w)) begin
+      if (valid_before == 0) first++;
+      else if (!u_case.valid[w - 1]) after_gap++;
+    end
+    valid_before++;
+  end
+endtask
+
+// Expected sets whose h1 sits at a limit written for it while its mask bit
+// is 0.
+function automatic int h1_sets_at_limit();
+  int count = 0;
+  foreach (u_case.eset_word[s]) begin
+    logic [31:0] limits = case_register_at(BEQ_REG_LIMIT0 + 12'(4 * BEQ_COEF_H1), limit_reset(BEQ_COEF_H1),
+                                           u_case.eset_word[s]);
+    logic [31:0] mask = case_register_at(BEQ_REG_ADAPT_MASK, 32'h0, u_case.eset_word[s]);
+    int lower = int'($signed(limits[7:0]));
+    int upper = int'($signed(limits[23:16]));
+    if (limits == limit_reset(BEQ_COEF_H1) || mask[BEQ_COEF_H1]) continue;
+    if (u_case.eset_h1(s) == lower || u_case.eset_h1(s) == upper) count++;
+  end
+  return count;
+endfunction
+
 function automatic bit case_starts_from_reset_set();
   for (int t = 0; t < TAPS; t++) if (u_case.set_tap(0, t) != tap_reset(t)) return 0;
   return u_case.set_level(0) == LEVEL_RESET && u_case.set_h1(0) == 0;
@@ -297,6 +353,15 @@ task automatic test_adapt_named(input string name);
       else if (commit_edge < 0) problem = "no COMMIT after the LEVEL write";
       else if (enable_edge < 0) problem = "adaptation not enabled after the commit of the starting L";
       else if (u_case.target_log2 < 0) problem = "no target line";
+    end
+    "adapt_h1_limit":
+      if (h1_sets_at_limit() < 2) problem = "h1 not held at a written limit with its mask bit 0";
+    "adapt_gap_lane0": begin
+      int first;
+      int after_gap;
+      lane0_restarts(first, after_gap);
+      if (first == 0) problem = "the first valid word is no adaptation word";
+      else if (after_gap == 0) problem = "no adaptation word at phase 0 right after invalid words";
     end
     default: problem = "no such adaptation test";
   endcase
