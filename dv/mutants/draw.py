@@ -125,9 +125,10 @@ BEQ = {
     # E19 and E21 did not build and left the table. E01, E08, E09 and E14
     # lost their lines when the registers and the DFE took the adaptation in,
     # and E33 lost its line when the limits in force moved into flops loaded
-    # at the commit.
+    # at the commit. E10 lost its line when the MLSD distance moved to
+    # quarter y LSBs.
     "REFILLS": [("refill-1", ["ffe", "mlsd"], 31), ("refill-2", ["dfe", "regs"], 33),
-                ("refill-3", ["regs"], 37)],
+                ("refill-3", ["regs"], 37), ("refill-4", ["mlsd"], 48)],
     "TESTS": {
         "rtl/beq_ffe.v": "beq_ffe",
         "rtl/beq_adder_tree.v": "beq_ffe",

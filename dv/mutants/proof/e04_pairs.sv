@@ -1,6 +1,6 @@
 module e04_pairs (
     input wire        clk,
-    input wire [ 95:0] distance_in,
+    input wire [127:0] distance_in,
     input wire [ 39:0] metric_in,
     input wire [127:0] path_in
 );
