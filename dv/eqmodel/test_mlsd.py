@@ -159,3 +159,9 @@ def test_run_joins_the_units():
             path, _ = reference.window_viterbi(flat[lanes + k0:lanes + k0 + 32], int(schedule.level[w]), int(post[w]))
             expected = path[8:24] if valid[w] else [0] * 16
             assert out["mlsd"][w, 16 * b:16 * b + 16].tolist() == expected
+
+
+def test_metric_follows_the_include_file():
+    assert model.DEFS["BEQ_DIFF_MAX"] == model.SPEC.diff_max << model.LEVEL_FRAC
+    assert model.DEFS["BEQ_BM_SHIFT"] == model.SPEC.shift + 2 * model.LEVEL_FRAC
+    assert model.DEFS["BEQ_BM_W"] == model.SPEC.bm_bits and model.DEFS["BEQ_PM_W"] == model.SPEC.pm_bits
