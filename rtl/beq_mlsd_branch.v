@@ -37,24 +37,24 @@ module beq_mlsd_branch (
       // The upper half mirrors the lower one, t(-a, -b) = -t(a, b).
       localparam integer MIRROR = (t < HALF_TARGETS) ? t : TRANSITIONS - 1 - t;
       wire [TARGET_W-1:0] target_one = target[MIRROR*TARGET_W+:TARGET_W];
-      wire signed [HIGH_W-1:0] whole = {
+      wire signed [HIGH_W-1:0] target_whole = {
         {(HIGH_W - WHOLE_W) {target_one[TARGET_W-1]}}, target_one[TARGET_W-1:BEQ_LEVEL_FRAC]
       };
       wire [BEQ_LEVEL_FRAC-1:0] fraction = target_one[BEQ_LEVEL_FRAC-1:0];
-      wire signed [HIGH_W-1:0] above;
+      wire signed [HIGH_W-1:0] difference_whole;
       wire [BEQ_LEVEL_FRAC-1:0] quarter;
 
       if (t < HALF_TARGETS) begin : g_target
         wire signed [HIGH_W-1:0] borrow = {{(HIGH_W - 1) {1'b0}}, |fraction};
-        assign above   = sample_wide - whole - borrow;
-        assign quarter = -fraction;
+        assign difference_whole = sample_wide - target_whole - borrow;
+        assign quarter          = -fraction;
       end else begin : g_mirror
-        assign above   = sample_wide + whole;
-        assign quarter = fraction;
+        assign difference_whole = sample_wide + target_whole;
+        assign quarter          = fraction;
       end
 
-      wire [DIFF_W-1:0] difference = {above, quarter};
-      wire negative = above[HIGH_W-1];
+      wire [DIFF_W-1:0] difference = {difference_whole, quarter};
+      wire negative = difference_whole[HIGH_W-1];
       wire over = negative ? (~difference >= DIFF_LIMIT) : (difference > DIFF_LIMIT);
       wire [CLIP_W-1:0] kept = difference[CLIP_W-1:0];
       assign distance[t*CLIP_W+:CLIP_W] = over ? CLIP_MAX : (negative ? -kept : kept);
