@@ -155,7 +155,7 @@ class Engine:
         self.adapted = [c for c in range(self.ntaps) if c != MAIN] + [LEVEL, H1]
         self.tap_shift = TAP_SHIFT
         self.residual = True
-        self.h1_idle_rule = "limit"     # study alternatives: "mask", "pointing"
+        self.h1_held_rule = "limit"     # study alternatives: "mask", "pointing"
         words = stim.adc.shape[0]
         last_read = max([e for e, _ in stim.reads] + [max(stim.writes, default=0)])
         self.edges = max(words, last_read + 1) + tail
@@ -266,7 +266,7 @@ class Engine:
 
     def update_sums(self, error, a0, a1, x, position, level):
         """Update sums u of every coefficient index from the sampled lanes' errors, decisions and samples, and
-        the sum of c(+1) on x(k-1) that replaces its own while h1 takes no update."""
+        the sum of c(+1) on x(k-1) that replaces its own while h1 is held."""
         se = np.where(error < 0, -1, 1)
         counts = [0] * COEFS
         for index, regressor in self.regressors(x, position, a1, level).items():
@@ -275,15 +275,15 @@ class Engine:
         counts[H1] = int(np.sum(se * a1))
         return counts, int(np.sum(-se * x[position - 1]))
 
-    def h1_idle(self, mask, limits, count):
-        """Whether c(+1) takes its sum on x(k-1): h1 masked, or h1's integrator at a limit in force."""
+    def h1_held(self, mask, limits, count):
+        """Whether h1 is held, so that c(+1) takes its sum on x(k-1): masked, or its integrator at a limit."""
         if mask >> H1 & 1:
             return True
         lo, hi = limit_pair(H1, limits[H1])
         value = self.integ[H1] >> FRAC
-        if self.h1_idle_rule == "limit":
+        if self.h1_held_rule == "limit":
             return value in (lo, hi)
-        if self.h1_idle_rule == "pointing":
+        if self.h1_held_rule == "pointing":
             return value == hi and count > 0 or value == lo and count < 0
         return False
 
@@ -471,14 +471,14 @@ class Engine:
                 updates += 1
                 self.update_edges.append(e)
                 mu = self.mu_next
-                h1_idle = self.h1_idle(seen_mask, seen_limits, info[n]["counts"][H1])
+                h1_held = self.h1_held(seen_mask, seen_limits, info[n]["counts"][H1])
                 for c in self.adapted:
                     if seen_mask >> c & 1:
                         continue
                     lo, hi = limit_pair(c, seen_limits[c])
                     shift = mu + (self.tap_shift if c < self.ntaps else 0)
                     count = info[n]["counts"][c]
-                    if c == PLUS1 and h1_idle:
+                    if c == PLUS1 and h1_held:
                         count = info[n]["held"]
                     value = self.integ[c] + ((count << FRAC) >> shift)
                     if value > (hi << FRAC) + (1 << FRAC) - 1:

@@ -132,7 +132,7 @@ def held_task(task):
     set0 = adapt.set_to_coefs(*adapt_cases.reset_set(POST))
     stim = adapt.Stimulus(LANES, POST, 11, adc, np.ones(words, dtype=bool), set0, 0, writes, [], [])
     engine = adapt.Engine(stim, tail=adapt.LAT_MSE + 1)
-    engine.h1_idle_rule = rule
+    engine.h1_held_rule = rule
     result = engine.run()
     mse = result.windows[-1][1] / adapt_target.window_samples()
     final = engine.used[words - 1]

@@ -482,7 +482,7 @@ def test_h1_limit_case_holds_h1_at_both_limits_and_tells_the_rules_apart():
     assert not any(data >> H1 & 1 for addr, data in case.access.writes.values() if addr == ADDR["ADAPT_MASK"])
     for rule in ("mask", "pointing"):
         other = adapt.Engine(case.stimulus())
-        other.h1_idle_rule = rule
+        other.h1_held_rule = rule
         other.run()
         assert not np.array_equal(other.used[:, 3], engine.used[:, 3]), rule
 
