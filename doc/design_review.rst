@@ -376,7 +376,7 @@ way, from the requirements, the plan and a note of the change.
    * - EQ-10
      - ``h1`` held at a limit rather than by its mask bit stops taking its updates just as a masked ``h1`` does, but ``c(+1)`` stays on the residual. With a pulse of 16·[1, 0.75, 0.25, 0.08] codes, noise of 1.5 codes and an upper limit of 0.5 on ``h1``, ``c(+1)`` settles at -0.197 instead of -0.244 and the MSE is 3.8 dB above that of the plain regressor.
      - high
-     - ``c(+1)`` takes the sum on ``x(k - 1)`` while ``h1`` is held, by its mask bit or with the integer part of its integrator at either of its limits in force at the update edge (Adaptation, Held h1). The select compares registers only, and on the model it matched the select that also waits for the direction of the update. With it the reviewer's pulse ends where a masked ``h1`` does, at an upper limit of 0.5 and at a lower limit of 0.78, where the residual drove ``c(+1)`` to its limit (``make adapt-study``).
+     - ``c(+1)`` takes the sum on ``x(k - 1)`` while ``h1`` is held, by its mask bit or with the integer part of its integrator at either of its limits in force at the update edge (Adaptation, Held h1). The select compares registers only, and on the model it did as well as a select that also waits for the direction of the update of ``h1``. On the reviewer's pulse at an outer level of 16 codes the residual left ``c(+1)`` at -54 against -61 with ``h1`` masked (0.19 dB) at an upper limit of 0.5, and drove it to its own limit (14 dB) at a lower limit of 0.78. With the select both runs end where a masked ``h1`` does (``make adapt-study``).
      - ``adapt_h1_limit`` (``h1`` at an upper limit, free, then at a lower limit, never masked, every coefficient compared with the model at every edge), the model tests of the select
    * - EQ-11
      - The note of the change did not say which ``L`` forms ``r``. The ``L`` of word ``n`` and the integrator's ``L`` at the update edge can differ by up to 4 quarter LSBs in the fast gear, so a model written from the note could differ from the RTL.
