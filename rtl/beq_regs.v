@@ -26,7 +26,6 @@ module beq_regs #(
     fast_sets,
     gear_restart,
     mask,
-    mask_next,
     limit_lower,
     limit_upper,
     next_lower,
@@ -91,7 +90,6 @@ module beq_regs #(
   output wire [BEQ_FAST_W-1:0] fast_sets;
   output wire gear_restart;  // ADAPT_GEAR write at this edge
   output wire [NCOEF-1:0] mask;
-  output wire [NCOEF-1:0] mask_next;  // the mask after this edge
   output wire [COEFS_W-1:0] limit_lower;  // limits in force
   output wire [COEFS_W-1:0] limit_upper;
   output wire [COEFS_W-1:0] next_lower;  // limits in force after a commit at this edge
@@ -414,7 +412,6 @@ module beq_regs #(
       .clamp         (clamp),
       .written       (coef_written),
       .mask          (mask),
-      .mask_next     (mask_next),
       .limit_lower   (limit_lower),
       .limit_upper   (limit_upper),
       .next_lower    (next_lower),

@@ -20,7 +20,6 @@ module beq_regs_coef #(
     clamp,
     written,
     mask,
-    mask_next,
     limit_lower,
     limit_upper,
     next_lower,
@@ -62,7 +61,6 @@ module beq_regs_coef #(
   input wire [NCOEF-1:0] clamp;
   output wire written;  // a coefficient or limit written since the last commit
   output wire [NCOEF-1:0] mask;
-  output wire [NCOEF-1:0] mask_next;  // the mask after this edge
   output wire [COEFS_W-1:0] limit_lower;  // limits in force
   output wire [COEFS_W-1:0] limit_upper;
   output wire [COEFS_W-1:0] next_lower;  // limits in force after a commit now
@@ -149,7 +147,6 @@ module beq_regs_coef #(
 
         assign written_each[c] = written_q;
         assign mask[c] = 1'b0;
-        assign mask_next[c] = 1'b0;
         assign limit_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {BEQ_COEF_W{1'b0}};
         assign limit_upper[c*BEQ_COEF_W+:BEQ_COEF_W] = {BEQ_COEF_W{1'b0}};
         assign next_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {BEQ_COEF_W{1'b0}};
@@ -208,7 +205,6 @@ module beq_regs_coef #(
 
         assign written_each[c] = written_q | limit_written_q;
         assign mask[c] = mask_q;
-        assign mask_next[c] = (write & mask_hot) ? pwdata[BIT] : mask_q;
         assign limit_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {{(BEQ_COEF_W - WIDTH) {SIGNED && lower_q[WIDTH-1]}}, lower_q};
         assign limit_upper[c*BEQ_COEF_W+:BEQ_COEF_W] = {{(BEQ_COEF_W - WIDTH) {SIGNED && upper_q[WIDTH-1]}}, upper_q};
         assign next_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {

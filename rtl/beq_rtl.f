@@ -3,6 +3,9 @@ rtl/blt_clock_gate.v
 rtl/blt_reset_sync.v
 rtl/beq_acs.v
 rtl/beq_adapt.v
+rtl/beq_adapt_integ.v
+rtl/beq_adapt_update.v
+rtl/beq_adapt_residual.v
 rtl/beq_adder_tree.v
 rtl/beq_dfe.v
 rtl/beq_dfe_prefix.v

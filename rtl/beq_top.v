@@ -100,7 +100,6 @@ module beq_top #(
   wire [      BEQ_FAST_W-1:0] beq_reg_fast_sets;
   wire                        beq_reg_gear_restart;
   wire [           NCOEF-1:0] beq_reg_mask;
-  wire [           NCOEF-1:0] beq_reg_mask_next;
   wire [BEQ_COEF_W*NCOEF-1:0] beq_reg_limit_lower;
   wire [BEQ_COEF_W*NCOEF-1:0] beq_reg_limit_upper;
   wire [BEQ_COEF_W*NCOEF-1:0] beq_reg_next_lower;
@@ -268,7 +267,6 @@ module beq_top #(
       .fast_sets   (beq_reg_fast_sets),
       .gear_restart(beq_reg_gear_restart),
       .mask        (beq_reg_mask),
-      .mask_next   (beq_reg_mask_next),
       .limit_lower (beq_reg_limit_lower),
       .limit_upper (beq_reg_limit_upper),
       .next_lower  (beq_reg_next_lower),
@@ -355,7 +353,6 @@ module beq_top #(
       .fast_sets    (beq_reg_fast_sets),
       .gear_restart (beq_reg_gear_restart),
       .mask         (beq_reg_mask),
-      .mask_next    (beq_reg_mask_next),
       .limit_lower  (beq_reg_limit_lower),
       .limit_upper  (beq_reg_limit_upper),
       .next_lower   (beq_reg_next_lower),

@@ -33,7 +33,7 @@ module beq_adapt_tb;
   logic [         15:0] fast_sets;
   logic                 gear_restart;
   logic [    NCOEF-1:0] mask;
-  logic [    NCOEF-1:0] mask_next;  // ADAPT_MASK after the next edge
+  logic [    NCOEF-1:0] mask_next;  // ADAPT_MASK after the next edge, written like a register
   logic [  W*NCOEF-1:0] limit_lower;
   logic [  W*NCOEF-1:0] limit_upper;
   logic [  W*NCOEF-1:0] next_lower;
@@ -74,7 +74,6 @@ module beq_adapt_tb;
       .fast_sets   (fast_sets),
       .gear_restart(gear_restart),
       .mask        (mask),
-      .mask_next   (mask_next),
       .limit_lower (limit_lower),
       .limit_upper (limit_upper),
       .next_lower  (next_lower),
@@ -132,6 +131,8 @@ module beq_adapt_tb;
   int phase14_next = 0;
   int c1_residual_updates = 0;
   int c1_plain_updates = 0;
+  int c1_plain_at_limit = 0;  // h1 unmasked, its integrator at a limit in force
+  int lane0_cut_updates = 0;  // lane 0 left out after a gap, h1 updated
   int phase15_next = 0;
   int phase15_next_invalid = 0;
   int freeze_rises_mid_set = 0;
@@ -157,12 +158,14 @@ module beq_adapt_tb;
     bit [1:0] dec[LANES];
     bit esign[LANES];
     bit [1:0] prior;
+    bit after_gap;  // first valid word after reset or after invalid words
   } word_t;
 
   word_t words[RING];
   longint first_word;  // first edge after the last reset
   int valid_count;
   bit [1:0] last_dec;
+  bit last_valid;
   longint last_adapt_word;
 
   longint integ[NCOEF];
@@ -231,10 +234,20 @@ module beq_adapt_tb;
     return 2 * int'(level) - 3;
   endfunction
 
+  // a(k-1) of a sampled lane. Lane 0 takes the DFE's held decision, and on
+  // the first valid word after reset or a gap it is left out (0), since its
+  // x(k-1) is a zero sample.
+  function automatic int previous_amplitude(input word_t word, input int lane);
+    if (lane != 0) return amplitude(word.dec[lane-1]);
+    if (word.after_gap) return 0;
+    return amplitude(word.prior);
+  endfunction
+
   task automatic model_reset();
     for (int slot = 0; slot < RING; slot++) words[slot].seen = 1'b0;
     valid_count = 0;
     last_dec = 2'd0;
+    last_valid = 1'b0;
     last_adapt_word = -1000;
     for (int index = 0; index < NCOEF; index++) begin
       active[index] = reset_value(index);
@@ -268,6 +281,8 @@ module beq_adapt_tb;
     longint next_integ[NCOEF];
     bit [NCOEF-1:0] clamped;
     bit [NCOEF-1:0] clamped_upper;
+    longint h1_whole;
+    bit h1_idle;
 
     // word sampled at this edge
     word.seen  = 1'b1;
@@ -276,6 +291,8 @@ module beq_adapt_tb;
     word.phase = valid_count % 16;
     word.level = active[COEF_L];
     word.prior = last_dec;
+    word.after_gap = adc_valid && !last_valid;
+    last_valid = adc_valid;
     for (int lane = 0; lane < LANES; lane++) begin
       word.x[lane] = int'($signed(adc_data[7*lane+:7]));
       word.dec[lane] = 2'($urandom_range(3, 0));
@@ -310,6 +327,11 @@ module beq_adapt_tb;
       else phase15_next_invalid++;
     end
 
+    // c(+1) regresses on x(k-1) while h1 takes no update: h1 masked, or its
+    // integrator's whole part equal to one of its limits in force.
+    h1_whole = integ[COEF_H1] >>> FRAC;
+    h1_idle = mask[COEF_H1] || h1_whole == lower_in_force[COEF_H1] || h1_whole == upper_in_force[COEF_H1];
+
     mu = step_mu;
     at_boundary = update && (set_count + 1 >= (1 << u_log2));
     clamped = '0;
@@ -332,13 +354,9 @@ module beq_adapt_tb;
           if (index == COEF_L) begin
             sum += se * amplitude(old.dec[lane]);
           end else if (index == COEF_H1) begin
-            bit [1:0] previous;
-            previous = (lane == 0) ? old.prior : old.dec[lane-1];
-            sum += se * amplitude(previous);
-          end else if (index == COEF_C1 && !mask[COEF_H1]) begin
-            bit [1:0] previous;
-            previous = (lane == 0) ? old.prior : old.dec[lane-1];
-            sum += -se * (8 * x_value(update_word, lane - 1) - old.level * amplitude(previous));
+            sum += se * previous_amplitude(old, lane);
+          end else if (index == COEF_C1 && !h1_idle) begin
+            sum += -se * (8 * x_value(update_word, lane - 1) - old.level * previous_amplitude(old, lane));
           end else begin
             sum += -se * x_value(update_word, lane - (index - 2));
           end
@@ -366,8 +384,10 @@ module beq_adapt_tb;
     // coverage of the update
     if (update && !mask[COEF_C1]) begin
       if (mask[COEF_H1]) c1_plain_updates++;
+      else if (h1_idle) c1_plain_at_limit++;
       else c1_residual_updates++;
     end
+    if (update && old.after_gap && old.phase == 0 && !mask[COEF_H1]) lane0_cut_updates++;
     if (update) begin
       if (step_slow) slow_updates++;
       else fast_updates++;
@@ -815,8 +835,9 @@ module beq_adapt_tb;
              commit_clamps_after_update, commit_clamps_after_upper, commit_clamps_reset);
     $display("updates at phase 14 %0d, at phase 15 with the next word's lanes %0d and with zeros %0d",
              phase14_next, phase15_next, phase15_next_invalid);
-    $display("c(+1) updates on the residual %0d, on x(k-1) with h1 held %0d", c1_residual_updates,
-             c1_plain_updates);
+    $display("c(+1) updates on the residual %0d, on x(k-1) with h1 masked %0d or at a limit %0d",
+             c1_residual_updates, c1_plain_updates, c1_plain_at_limit);
+    $display("updates with lane 0 left out after a gap %0d", lane0_cut_updates);
     if (hits_u[0] == 0 || hits_u[3] == 0 || hits_u[7] == 0) fail("a set size was not covered");
     if (fast_updates == 0 || slow_updates == 0 || gear_switches == 0) fail("gears not covered");
     if (gear_writes_ahead_flip == 0 || gear_writes_at_update == 0) fail("gear write next to an update not covered");
@@ -833,7 +854,9 @@ module beq_adapt_tb;
       fail("commit clamps not covered");
     if (phase14_next == 0 || phase15_next == 0 || phase15_next_invalid == 0)
       fail("updates at phases 14 and 15 not covered");
-    if (c1_residual_updates == 0 || c1_plain_updates == 0) fail("c(+1) rules not covered");
+    if (c1_residual_updates == 0 || c1_plain_updates == 0 || c1_plain_at_limit == 0)
+      fail("c(+1) rules not covered");
+    if (lane0_cut_updates == 0) fail("no update left lane 0 out after a gap");
     errors += dut.u_checker.errors;
     if (errors == 0) $display("TEST %s PASSED", test_name);
     else $display("TEST %s FAILED (%0d errors)", test_name, errors);
