@@ -448,14 +448,42 @@ module beq_adapt #(
 
 
   // SET COUNTER
+  // full_q holds, for every U_LOG2, whether the count plus one reaches the
+  // set size, formed ahead from the count's next value. The boundary, which
+  // every coefficient reads early in the update cycle, then takes one select
+  // by U_LOG2 as seen at the edge.
+  localparam integer SIZES = 1 << BEQ_U_LOG2_W;
+
   reg  [SET_W-1:0] set_count_q;
-  wire [  SET_W:0] set_count_plus;
-  wire [  SET_W:0] set_size;
+  reg  [SIZES-1:0] full_q;
+  reg  [SET_W-1:0] set_count_next;
+  wire [SET_W-1:0] set_count_plus;
   wire             boundary_now;
 
-  assign set_count_plus = {1'b0, set_count_q} + 1'b1;
-  assign set_size = {{SET_W{1'b0}}, 1'b1} << u_log2;
-  assign boundary_now = update & (set_count_plus >= set_size);
+  function [SIZES-1:0] reached(input [SET_W-1:0] count);
+    integer size;
+    reg [SET_W:0] plus;
+    begin
+      plus = {1'b0, count} + 1'b1;
+      for (size = 0; size < SIZES; size = size + 1) begin
+        reached[size] = (plus >= ({{SET_W{1'b0}}, 1'b1} << size));
+      end
+    end
+  endfunction
+
+  localparam [SIZES-1:0] FULL_RESET = reached({SET_W{1'b0}});
+
+  assign set_count_plus = set_count_q + 1'b1;
+  assign boundary_now = update & full_q[u_log2];
+
+  always @(*) begin
+    set_count_next = set_count_q;
+    if (coef_reset || boundary_now) begin
+      set_count_next = {SET_W{1'b0}};
+    end else if (update) begin
+      set_count_next = set_count_plus;
+    end
+  end
 
   // GEAR, EDGE N+10
   // The step of the next update is chosen from the fast-set count and the
@@ -490,15 +518,12 @@ module beq_adapt #(
   always @(posedge gclk or negedge rst_n) begin
     if (!rst_n) begin
       set_count_q  <= {SET_W{1'b0}};
+      full_q       <= FULL_RESET;
       fast_count_q <= {BEQ_FAST_W{1'b0}};
       slow_q       <= 1'b0;
     end else begin
-      if (coef_reset || boundary_now) begin
-        set_count_q <= {SET_W{1'b0}};
-      end else if (update) begin
-        set_count_q <= set_count_plus[SET_W-1:0];
-      end
-
+      set_count_q  <= set_count_next;
+      full_q       <= reached(set_count_next);
       fast_count_q <= fast_step ? fast_count_up : fast_count;
       slow_q       <= ~fast_after;
     end

@@ -100,27 +100,24 @@ module beq_adapt_integ #(
   // every segment with its pending carry at its place. No segment plus its
   // pending carry reaches the segment's span, so the whole part is exact.
   //
-  // A clamp, load or commit clamp does not rewrite the sum registers. It sets
-  // the override, which stands for a whole value with a fraction of zeros or
-  // ones and no pending carries, and the next update reads through it. The
-  // late clamp decisions then drive only the override and the active
-  // register.
-  reg [WHOLE_W-1:0] whole_q;
-  reg whole_carry_q;
+  // A clamp, load or commit clamp does not rewrite the fraction registers. It
+  // sets the override, which stands for a whole value with a fraction of
+  // zeros or ones and no pending carries, and the next update reads the
+  // fraction through it. The whole part and its carry are stored as the next
+  // update reads them, so the sums and limit compares of the update start
+  // from flops.
+  reg [WHOLE_W-1:0] integ_whole_q;
+  reg integ_carry_q;
   reg [BEQ_ADAPT_FRAC-1:0] fraction_q;
   reg [SEGMENTS-1:0] segment_carry_q;  // bit 0 unused, the lowest segment has none
   reg override_q;
   (* keep *) reg override_fraction_q;  // copy of override_q for the fraction side
-  (* keep *) reg override_whole_sel_q;  // copy of override_q for the whole part ahead of the sums
   reg [BEQ_COEF_W-1:0] override_whole_q;
   reg override_ones_q;
 
-  wire integ_whole_carry = whole_carry_q & ~override_whole_sel_q;
   wire [BEQ_ADAPT_FRAC-1:0] integ_fraction = override_fraction_q ? {BEQ_ADAPT_FRAC{override_ones_q}} : fraction_q;
   wire [SEGMENTS-1:0] integ_segment_carry = segment_carry_q & {SEGMENTS{~override_fraction_q}};
-  wire [WHOLE_W-1:0] integ_whole = override_whole_sel_q ?
-      {{PAD{SIGNED & override_whole_q[BEQ_COEF_W-1]}}, override_whole_q} : whole_q;
-  wire [BEQ_COEF_W-1:0] held_whole = integ_whole[BEQ_COEF_W-1:0] + {{(BEQ_COEF_W - 1) {1'b0}}, integ_whole_carry};
+  wire [BEQ_COEF_W-1:0] held_whole = integ_whole_q[BEQ_COEF_W-1:0] + {{(BEQ_COEF_W - 1) {1'b0}}, integ_carry_q};
 
   wire [WHOLE_W-1:0] lower = {{PAD{SIGNED & lower_field[BEQ_COEF_W-1]}}, lower_field};
   wire [WHOLE_W-1:0] upper = {{PAD{SIGNED & upper_field[BEQ_COEF_W-1]}}, upper_field};
@@ -153,8 +150,8 @@ module beq_adapt_integ #(
       .SIGNED (SIGNED)
   ) u_update (
       .step               (step_q),
-      .integ_whole        (integ_whole),
-      .integ_whole_carry  (integ_whole_carry),
+      .integ_whole        (integ_whole_q),
+      .integ_whole_carry  (integ_carry_q),
       .integ_fraction     (integ_fraction),
       .integ_segment_carry(integ_segment_carry),
       .held_whole         (held_whole),
@@ -198,8 +195,8 @@ module beq_adapt_integ #(
           .SIGNED (SIGNED)
       ) u_update (
           .step               (alternate_step_q),
-          .integ_whole        (integ_whole),
-          .integ_whole_carry  (integ_whole_carry),
+          .integ_whole        (integ_whole_q),
+          .integ_whole_carry  (integ_carry_q),
           .integ_fraction     (integ_fraction),
           .integ_segment_carry(integ_segment_carry),
           .held_whole         (held_whole),
@@ -238,19 +235,17 @@ module beq_adapt_integ #(
           active_next, clamp} = state_next;
 
   // REGISTERS
-  // The sums load on every update, the override where an update clamps, a
-  // commit clamps or a load wins.
+  // The fraction loads on every update, the override where an update clamps,
+  // a commit clamps or a load wins. The whole part takes the override's value
+  // where one is set, else the sum on an update.
   wire updated = update & ~masked;
+  wire [WHOLE_W-1:0] override_wide = {{PAD{SIGNED & override_whole_next[BEQ_COEF_W-1]}}, override_whole_next};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      whole_q         <= {WHOLE_W{1'b0}};
-      whole_carry_q   <= 1'b0;
       fraction_q      <= FRAC_ZERO;
       segment_carry_q <= {SEGMENTS{1'b0}};
     end else if (updated) begin
-      whole_q         <= whole_base;
-      whole_carry_q   <= carry;
       fraction_q      <= fraction;
       segment_carry_q <= segment_carry;
     end
@@ -258,16 +253,27 @@ module beq_adapt_integ #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      override_q           <= 1'b1;
-      override_fraction_q  <= 1'b1;
-      override_whole_sel_q <= 1'b1;
+      integ_whole_q <= {{PAD{SIGNED & RESET_BITS[BEQ_COEF_W-1]}}, RESET_BITS};
+      integ_carry_q <= 1'b0;
+    end else if (override_next) begin
+      integ_whole_q <= override_wide;
+      integ_carry_q <= 1'b0;
+    end else if (updated) begin
+      integ_whole_q <= whole_base;
+      integ_carry_q <= carry;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      override_q          <= 1'b1;
+      override_fraction_q <= 1'b1;
       override_whole_q    <= RESET_BITS;
       override_ones_q     <= 1'b0;
       active              <= RESET_BITS;
     end else begin
-      override_q           <= override_next;
-      override_fraction_q  <= override_next;
-      override_whole_sel_q <= override_next;
+      override_q          <= override_next;
+      override_fraction_q <= override_next;
       override_whole_q    <= override_whole_next;
       override_ones_q     <= override_ones_next;
       if (load || boundary || commit) begin

@@ -149,16 +149,53 @@ module beq_adapt_update #(
 
   assign whole_base = whole_sum;
 
-  (* keep *) wire [DW-1:0] upper_less_step = {upper[WHOLE_W-1], upper} - {step_whole[WHOLE_W-1], step_whole};
-  (* keep *) wire [DW-1:0] lower_less_step = {lower[WHOLE_W-1], lower} - {step_whole[WHOLE_W-1], step_whole};
-  (* keep *) wire [DW-1:0] upper_next_less_step = {upper_next[WHOLE_W-1], upper_next} - {step_whole[WHOLE_W-1], step_whole};
-  (* keep *) wire [DW-1:0] lower_next_less_step = {lower_next[WHOLE_W-1], lower_next} - {step_whole[WHOLE_W-1], step_whole};
+  // The pending carry enters each room as its borrow.
+  wire [DW-1:0] step_room = {step_whole[WHOLE_W-1], step_whole};
+  wire [DW-1:0] integ_room = {integ_whole[WHOLE_W-1], integ_whole};
+  wire [DW-1:0] room_upper;
+  wire [DW-1:0] room_lower;
+  wire [DW-1:0] room_upper_next;
+  wire [DW-1:0] room_lower_next;
 
-  wire [DW-1:0] integ_room = {integ_whole[WHOLE_W-1], integ_whole} + {{(DW - 1) {1'b0}}, integ_whole_carry};
-  wire [DW-1:0] room_upper = upper_less_step - integ_room;
-  wire [DW-1:0] room_lower = lower_less_step - integ_room;
-  wire [DW-1:0] room_upper_next = upper_next_less_step - integ_room;
-  wire [DW-1:0] room_lower_next = lower_next_less_step - integ_room;
+  beq_adapt_room #(
+      .WIDTH(DW)
+  ) u_room_upper (
+      .limit ({upper[WHOLE_W-1], upper}),
+      .step  (step_room),
+      .integ (integ_room),
+      .borrow(integ_whole_carry),
+      .room  (room_upper)
+  );
+
+  beq_adapt_room #(
+      .WIDTH(DW)
+  ) u_room_lower (
+      .limit ({lower[WHOLE_W-1], lower}),
+      .step  (step_room),
+      .integ (integ_room),
+      .borrow(integ_whole_carry),
+      .room  (room_lower)
+  );
+
+  beq_adapt_room #(
+      .WIDTH(DW)
+  ) u_room_upper_next (
+      .limit ({upper_next[WHOLE_W-1], upper_next}),
+      .step  (step_room),
+      .integ (integ_room),
+      .borrow(integ_whole_carry),
+      .room  (room_upper_next)
+  );
+
+  beq_adapt_room #(
+      .WIDTH(DW)
+  ) u_room_lower_next (
+      .limit ({lower_next[WHOLE_W-1], lower_next}),
+      .step  (step_room),
+      .integ (integ_room),
+      .borrow(integ_whole_carry),
+      .room  (room_lower_next)
+  );
 
   // Place of each room: bit 0 negative, bit 1 zero, and for a lower limit
   // bit 2 one.
@@ -209,10 +246,17 @@ module beq_adapt_update #(
   // are clamped to the limits after a commit from flops, so that the update's
   // decisions only pick among them.
   wire late = boundary & updated & ~load;
+  // Each candidate is clamped on its own, so that the boundary and the load
+  // only pick a result.
   wire [BEQ_COEF_W-1:0] early_field = load ? load_value : boundary ? held_whole : active;
-  wire [BEQ_COEF_W:0] early_value = {SIGNED & early_field[BEQ_COEF_W-1], early_field};
+  wire [BEQ_COEF_W:0] load_wide = {SIGNED & load_value[BEQ_COEF_W-1], load_value};
+  wire [BEQ_COEF_W:0] held_wide = {SIGNED & held_whole[BEQ_COEF_W-1], held_whole};
+  wire [BEQ_COEF_W:0] active_wide = {SIGNED & active[BEQ_COEF_W-1], active};
+  (* keep *) wire [BEQ_COEF_W:0] load_clamp = commit_clamp(load_wide, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
+  (* keep *) wire [BEQ_COEF_W:0] held_clamp = commit_clamp(held_wide, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
+  (* keep *) wire [BEQ_COEF_W:0] active_clamp = commit_clamp(active_wide, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
 
-  wire [BEQ_COEF_W:0] early_clamp = commit_clamp(early_value, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
+  wire [BEQ_COEF_W:0] early_clamp = load ? load_clamp : boundary ? held_clamp : active_clamp;
   wire [BEQ_COEF_W:0] upper_clamp = commit_clamp(upper[BEQ_COEF_W:0], lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
   wire [BEQ_COEF_W:0] lower_clamp = commit_clamp(lower[BEQ_COEF_W:0], lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
   wire early_commit = commit & early_clamp[0];

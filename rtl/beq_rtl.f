@@ -5,6 +5,7 @@ rtl/beq_acs.v
 rtl/beq_adapt.v
 rtl/beq_adapt_integ.v
 rtl/beq_adapt_update.v
+rtl/beq_adapt_room.v
 rtl/beq_adapt_residual.v
 rtl/beq_adder_tree.v
 rtl/beq_dfe.v
