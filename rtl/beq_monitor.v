@@ -301,11 +301,20 @@ module beq_monitor #(
   wire [LOW_W-1:0] word_sum = square_sum_s[LOW_W-1:0];
   wire mse_load = tags_s[TAG_WINDOW] & tags_s[TAG_LAST];
 
-  // The add ripples over the word sum's width only. The upper part takes
-  // its increment, computed beside the add, on a carry.
+  // The add spans the word sum's width only. The upper part takes its
+  // increment, computed beside the add, on a carry. The add itself selects
+  // its upper half by the carry out of the lower one, and the halves are
+  // kept so that synthesis does not chain them into one ripple.
+  localparam integer FIRST_W = LOW_W / 2;
+  localparam integer SECOND_W = LOW_W - FIRST_W;
+
   wire [LOW_W-1:0] sum_low = sum_q[LOW_W-1:0];
   wire [HIGH_W-1:0] sum_high = sum_q[BEQ_MSE_W-1:LOW_W];
-  wire [LOW_W:0] low_wide = {1'b0, sum_low} + {1'b0, word_sum};
+  (* keep *) wire [FIRST_W:0] first_part = {1'b0, sum_low[FIRST_W-1:0]} + {1'b0, word_sum[FIRST_W-1:0]};
+  (* keep *) wire [SECOND_W:0] second_part = {1'b0, sum_low[LOW_W-1:FIRST_W]} + {1'b0, word_sum[LOW_W-1:FIRST_W]};
+  (* keep *) wire [SECOND_W:0] second_carried = {1'b0, sum_low[LOW_W-1:FIRST_W]} +
+      {1'b0, word_sum[LOW_W-1:FIRST_W]} + 1'b1;
+  wire [LOW_W:0] low_wide = {first_part[FIRST_W] ? second_carried : second_part, first_part[FIRST_W-1:0]};
   wire [HIGH_W-1:0] high_next = low_wide[LOW_W] ? sum_high + 1'b1 : sum_high;
   wire saturate = low_wide[LOW_W] & (&sum_high);
   wire [BEQ_MSE_W-1:0] sum_next = saturate ? MSE_MAX : {high_next, low_wide[LOW_W-1:0]};
