@@ -215,13 +215,15 @@ module beq_adapt_update #(
   wire above = exceeds(place_upper, carry);
   wire below = above ? crossed : falls_short(place_lower, carry);
   wire updated = update & ~masked;
-  wire clamped = above | below;
 
   // COMMIT CLAMP
-  // A value of the new set is clamped to the limits in force after a
-  // commit, upper limit first: bit 0 of the result says it was clamped.
-  function [BEQ_COEF_W:0] commit_clamp(input [BEQ_COEF_W:0] value, input [BEQ_COEF_W:0] low,
-                                       input [BEQ_COEF_W:0] high);
+  // A whole value is clamped to the limits in force after a commit, upper
+  // limit first. Bit 0 of the result says it was clamped and bit 1 that it
+  // ended at the upper limit, where an integrator takes a fraction of ones.
+  localparam integer CLAMP_W = BEQ_COEF_W + 2;
+
+  function [CLAMP_W-1:0] commit_clamp(input [BEQ_COEF_W:0] value, input [BEQ_COEF_W:0] low,
+                                      input [BEQ_COEF_W:0] high);
     reg is_above;
     reg is_below;
     begin
@@ -229,6 +231,7 @@ module beq_adapt_update #(
       is_below = is_above ? ($signed(high) < $signed(low)) : ($signed(value) < $signed(low));
       commit_clamp = {
         is_below ? low[BEQ_COEF_W-1:0] : is_above ? high[BEQ_COEF_W-1:0] : value[BEQ_COEF_W-1:0],
+        is_above & ~is_below,
         is_above | is_below
       };
     end
@@ -236,52 +239,61 @@ module beq_adapt_update #(
 
   wire sum_above = exceeds(place_upper_next, carry);
   wire sum_below = sum_above ? crossed_next : falls_short(place_lower_next, carry);
-  wire [BEQ_COEF_W:0] sum_clamp = {
+  wire [CLAMP_W-1:0] sum_clamp = {
     sum_below ? lower_next[BEQ_COEF_W-1:0] : sum_above ? upper_next[BEQ_COEF_W-1:0] : sum_whole,
+    sum_above & ~sum_below,
     sum_above | sum_below
   };
 
   // The set's value apart from an updated coefficient at a boundary: a load,
   // the integrator at a masked boundary, or held. It and both limits in force
   // are clamped to the limits after a commit from flops, so that the update's
-  // decisions only pick among them.
+  // decisions only pick among them. Each candidate is clamped on its own, so
+  // that the boundary and the load only pick a result.
   wire late = boundary & updated & ~load;
-  // Each candidate is clamped on its own, so that the boundary and the load
-  // only pick a result.
   wire [BEQ_COEF_W-1:0] early_field = load ? load_value : boundary ? held_whole : active;
   wire [BEQ_COEF_W:0] load_wide = {SIGNED & load_value[BEQ_COEF_W-1], load_value};
   wire [BEQ_COEF_W:0] held_wide = {SIGNED & held_whole[BEQ_COEF_W-1], held_whole};
   wire [BEQ_COEF_W:0] active_wide = {SIGNED & active[BEQ_COEF_W-1], active};
-  (* keep *) wire [BEQ_COEF_W:0] load_clamp = commit_clamp(load_wide, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
-  (* keep *) wire [BEQ_COEF_W:0] held_clamp = commit_clamp(held_wide, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
-  (* keep *) wire [BEQ_COEF_W:0] active_clamp = commit_clamp(active_wide, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
+  (* keep *) wire [CLAMP_W-1:0] load_clamp = commit_clamp(load_wide, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
+  (* keep *) wire [CLAMP_W-1:0] held_clamp = commit_clamp(held_wide, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
+  (* keep *) wire [CLAMP_W-1:0] active_clamp = commit_clamp(active_wide, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
 
-  wire [BEQ_COEF_W:0] early_clamp = load ? load_clamp : boundary ? held_clamp : active_clamp;
-  wire [BEQ_COEF_W:0] upper_clamp = commit_clamp(upper[BEQ_COEF_W:0], lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
-  wire [BEQ_COEF_W:0] lower_clamp = commit_clamp(lower[BEQ_COEF_W:0], lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
+  // The set's value takes a zero fraction at either limit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CLAMP_W-1:0] early_clamp = load ? load_clamp : boundary ? held_clamp : active_clamp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CLAMP_W-1:0] upper_clamp = commit_clamp(upper[BEQ_COEF_W:0], lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
+  wire [CLAMP_W-1:0] lower_clamp = commit_clamp(lower[BEQ_COEF_W:0], lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
   wire early_commit = commit & early_clamp[0];
   wire upper_commit = commit & upper_clamp[0];
   wire lower_commit = commit & lower_clamp[0];
   wire sum_commit = commit & sum_clamp[0];
-  wire [BEQ_COEF_W-1:0] early_set = early_commit ? early_clamp[BEQ_COEF_W:1] : early_field;
-  wire [BEQ_COEF_W-1:0] upper_set = upper_commit ? upper_clamp[BEQ_COEF_W:1] : upper[BEQ_COEF_W-1:0];
-  wire [BEQ_COEF_W-1:0] lower_set = lower_commit ? lower_clamp[BEQ_COEF_W:1] : lower[BEQ_COEF_W-1:0];
-  wire [BEQ_COEF_W-1:0] sum_set = sum_commit ? sum_clamp[BEQ_COEF_W:1] : sum_whole;
+  wire [BEQ_COEF_W-1:0] early_set = early_commit ? early_clamp[CLAMP_W-1:2] : early_field;
+  wire [BEQ_COEF_W-1:0] upper_set = upper_commit ? upper_clamp[CLAMP_W-1:2] : upper[BEQ_COEF_W-1:0];
+  wire [BEQ_COEF_W-1:0] lower_set = lower_commit ? lower_clamp[CLAMP_W-1:2] : lower[BEQ_COEF_W-1:0];
+  wire [BEQ_COEF_W-1:0] sum_set = sum_commit ? sum_clamp[CLAMP_W-1:2] : sum_whole;
+
+  // An integrator whose value lies within the limits after a commit can
+  // still lie outside them (a held value while the integrator has moved on),
+  // and is then clamped as an update would clamp it.
+  wire held_commit = commit & ~early_commit & held_clamp[0];
 
   // NEXT OVERRIDE AND ACTIVE VALUE
-  // Without an update, or under a load, only a commit clamp overrides the
-  // integrator. An update that clamps overrides it with the limit, or with
-  // the commit clamp of the value that the set takes.
+  // Without an update only a commit clamp overrides the integrator, and a
+  // load overrides it with the value. An update that clamps overrides it
+  // with the limit, or with the commit clamp of that limit or of the sum.
   always @(*) begin
     active_next         = early_set;
-    override_next       = override_q | early_commit;
-    override_whole_next = early_commit ? early_set : override_whole_q;
-    override_ones_next  = override_ones_q & ~early_commit;
-    clamp               = early_commit;
+    override_next       = override_q | early_commit | held_commit;
+    override_whole_next = early_commit ? early_set : held_commit ? held_clamp[CLAMP_W-1:2] : override_whole_q;
+    override_ones_next  = early_commit ? 1'b0 : held_commit ? held_clamp[1] : override_ones_q;
+    clamp               = early_commit | held_commit;
     if (load) begin
       override_next       = 1'b1;
       override_whole_next = early_set;
       override_ones_next  = 1'b0;
+      clamp               = early_commit;
     end else if (late) begin
       if (below) begin
         active_next         = lower_set;
@@ -303,10 +315,27 @@ module beq_adapt_update #(
         clamp               = sum_commit;
       end
     end else if (updated) begin
-      override_next       = clamped | early_commit;
-      override_whole_next = early_commit ? early_set : below ? lower[BEQ_COEF_W-1:0] : upper[BEQ_COEF_W-1:0];
-      override_ones_next  = ~early_commit & ~below;
-      clamp               = clamped | early_commit;
+      if (early_commit) begin
+        override_next       = 1'b1;
+        override_whole_next = early_set;
+        override_ones_next  = 1'b0;
+        clamp               = 1'b1;
+      end else if (below) begin
+        override_next       = 1'b1;
+        override_whole_next = lower_set;
+        override_ones_next  = lower_commit & lower_clamp[1];
+        clamp               = 1'b1;
+      end else if (above) begin
+        override_next       = 1'b1;
+        override_whole_next = upper_set;
+        override_ones_next  = ~upper_commit | upper_clamp[1];
+        clamp               = 1'b1;
+      end else begin
+        override_next       = sum_commit;
+        override_whole_next = sum_set;
+        override_ones_next  = sum_commit & sum_clamp[1];
+        clamp               = sum_commit;
+      end
     end
   end
 

@@ -128,6 +128,8 @@ module beq_adapt_tb;
   int commit_clamps_reset = 0;
   int commit_clamps_after_update = 0;  // the update clamped the value that the commit clamps again
   int commit_clamps_after_upper = 0;  // the same with the update at its upper limit
+  int integ_clamps_held = 0;  // a commit clamped an integrator whose value stayed within the limits
+  int integ_clamps_updated = 0;  // the same for an integrator updated at the commit edge
   int phase14_next = 0;
   int c1_residual_updates = 0;
   int c1_plain_updates = 0;
@@ -447,6 +449,22 @@ module beq_adapt_tb;
             if (clamped_upper[index]) commit_clamps_after_upper++;
           end
           else commit_clamps_held++;
+        end else begin
+          // A value within the new limits leaves its integrator to be
+          // clamped to them as an update would clamp it.
+          longint highest;
+          longint lowest;
+          longint earlier;
+          highest = longint'(upper_in_force[index]) * (longint'(1) << FRAC) + (longint'(1) << FRAC) - 1;
+          lowest = longint'(lower_in_force[index]) * (longint'(1) << FRAC);
+          earlier = integ[index];
+          if (integ[index] > highest) integ[index] = highest;
+          if (integ[index] < lowest) integ[index] = lowest;
+          if (integ[index] != earlier) begin
+            clamped[index] = 1'b1;
+            if (update && !mask[index]) integ_clamps_updated++;
+            else integ_clamps_held++;
+          end
         end
       end
       if (load == '0) limit_commits++;
@@ -566,6 +584,13 @@ module beq_adapt_tb;
     valid_percent = ($urandom_range(3, 0) == 0) ? 60 : 95;
     freeze_rate = ($urandom_range(1, 0) == 0) ? 80 : 400;
     commit_rate = ($urandom_range(1, 0) == 0) ? 30 : 150;
+    // Sets of 128 words need long stretches of adaptation words.
+    if (u_log2 == 3'd7) begin
+      adapt_enable = 1'b1;
+      adapt_freeze = 1'b0;
+      freeze_rate = 400;
+      valid_percent = 95;
+    end
     // Now and then commits and limit writes come every few words, so that
     // commits meet boundaries whose updates were clamped.
     dense_commits = ($urandom_range(3, 0) == 0);
@@ -671,6 +696,17 @@ module beq_adapt_tb;
       end
       for (int index = 0; index < NCOEF; index++)
         load_value[W*index+:W] = W'(wrap_value(int'($urandom()), index));
+    end
+    // Now and then, within a set of several words, a commit of limits alone
+    // closes around the active value of one coefficient, so that its
+    // integrator, which has moved on, lies outside them.
+    if (!commit && u_log2 >= 3'd2 && $urandom_range(59, 0) == 0) begin
+      int index;
+      index = $urandom_range(NCOEF - 1, 0);
+      if (index == MAIN) index = COEF_H1;
+      lower_pending[index] = active[index];
+      upper_pending[index] = active[index];
+      commit = 1'b1;
     end
     if ($urandom_range(999, 0) == 0) begin
       commit = 1'b1;
@@ -833,6 +869,8 @@ module beq_adapt_tb;
     $display("commits of limits alone %0d; commit clamps loaded %0d held %0d boundary %0d (%0d after an update clamp, %0d of them upper) reset %0d",
              limit_commits, commit_clamps_loaded, commit_clamps_held, commit_clamps_boundary,
              commit_clamps_after_update, commit_clamps_after_upper, commit_clamps_reset);
+    $display("commit clamps of integrators alone: held %0d, updated at the edge %0d", integ_clamps_held,
+             integ_clamps_updated);
     $display("updates at phase 14 %0d, at phase 15 with the next word's lanes %0d and with zeros %0d",
              phase14_next, phase15_next, phase15_next_invalid);
     $display("c(+1) updates on the residual %0d, on x(k-1) with h1 masked %0d or at a limit %0d",
@@ -852,6 +890,7 @@ module beq_adapt_tb;
     if (commit_clamps_loaded == 0 || commit_clamps_held == 0 || commit_clamps_boundary == 0 ||
         commit_clamps_after_update == 0)
       fail("commit clamps not covered");
+    if (integ_clamps_held == 0 || integ_clamps_updated == 0) fail("commit clamps of integrators not covered");
     if (phase14_next == 0 || phase15_next == 0 || phase15_next_invalid == 0)
       fail("updates at phases 14 and 15 not covered");
     if (c1_residual_updates == 0 || c1_plain_updates == 0 || c1_plain_at_limit == 0)
