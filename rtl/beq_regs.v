@@ -194,10 +194,11 @@ module beq_regs #(
   // commit that loads something. No write completes between the setup and
   // access phases, so the written flags cannot change in between.
   // Address, direction and data hold from the setup phase, so the decode, the
-  // error and the write and commit qualifiers are registered at every edge of
-  // a transfer that does not complete there. These flops have no reset so
-  // that a transfer held across a reset still completes in the first cycle
-  // out of it.
+  // error and the write and commit qualifiers are registered at every edge
+  // and read only in the cycle after a setup phase. They take no enable, so
+  // that PSEL and PENABLE stay out of their paths, and no reset, so that a
+  // transfer held across a reset still completes in the first cycle out of
+  // it.
   wire                 coef_written;
   wire [MAP_WORDS-1:0] word_hot_next;
   wire                 mapped_next;
@@ -221,13 +222,11 @@ module beq_regs #(
   reg                 coef_reset_q;
 
   always @(posedge clk) begin
-    if (psel && !(penable && pready)) begin
-      word_hot_q   <= word_hot_next;
-      error_q      <= error_next;
-      write_q      <= write_next;
-      commit_q     <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_GO] & coef_written;
-      coef_reset_q <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_RESET];
-    end
+    word_hot_q   <= word_hot_next;
+    error_q      <= error_next;
+    write_q      <= write_next;
+    commit_q     <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_GO] & coef_written;
+    coef_reset_q <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_RESET];
   end
 
   // COMPLETION AHEAD OF THE ACCESS PHASE
