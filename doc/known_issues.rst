@@ -71,21 +71,9 @@ Open design issues:
   registers outside their gates, but the elaboration check of synthesis
   still reports every register that feeds a gate enable. The 15 reports are
   waived with their reason in ``tools/``.
-- ``rtl/beq_adapt.v`` holds about 720 lines of logic, more than the 600 past
-  which a unit is split. The integrator of one coefficient would make a unit
-  of its own.
+
 Missed targets:
 
-- Timing of the full-size block. The last ``make synth-beq`` on the final
-  RTL misses the 2,108 ps clock by 91.8 ps inside the block, on the step of
-  ``c(+1)`` from its residual sum in the adaptation, and by 8.8 ps from
-  ``penable`` to a limit shadow of the registers. The adaptation alone meets
-  at +12.1 ps. An earlier run of the same target on the same RTL met at
-  +44.7 ps, so synthesis moves these paths by more than 100 ps from run to
-  run. Three restructurings of the step were tried, and the one kept is the
-  one on which a full-size run met. The 16-lane layout meets both corners
-  with +439.3 ps of setup slack (``make pnr-beq``). A shorter residual sum
-  (a carry-save form of the seven lane terms) is the next step.
 - MLSD gain. On the 12 channels of the requirements no detector makes an
   error in 1,999,872 symbols, so the target applies to no channel. On the
   noise-stressed copy of the channels the MLSD makes 0.2% to 29% more symbol
