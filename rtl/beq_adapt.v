@@ -260,9 +260,9 @@ module beq_adapt #(
   endgenerate
 
   // SAMPLE DELAY, EDGES N TO N+8
-  // Stage s holds word n after edge n+s with its phase, L and lane 0 cut. At edge n+1 the
-  // last group takes lanes 0 and 1 of the next word for x(k+1) and x(k+2)
-  // at phases 14 and 15, zero where the next word is invalid.
+  // Stage s holds word n after edge n+s with its phase, L and lane 0 cut. At
+  // edge n+1 the last group takes lanes 0 and 1 of the next word for x(k+1)
+  // and x(k+2) at phases 14 and 15, zero where the next word is invalid.
   localparam integer PATCH_BASE = LAST_GROUP * ENTRIES * X_W;
 
   wire [        BEQ_LEVEL_W-1:0] word_level = coef[BEQ_COEF_W*COEF_L+:BEQ_LEVEL_W];  // L of word n
@@ -290,8 +290,8 @@ module beq_adapt #(
   end
 
   // LAST STAGE, EDGE N+9
-  // The stage takes the phase one-hot and, for every adapted tap, the
-  // negated sum of its samples. A tap's update sum is then
+  // The stage takes, for every adapted tap, the negated sum of its samples,
+  // and each group the phase one-hot. A tap's update sum is then
   // 2 * sum(x where the error is negative) - sum(x), so the error signs of
   // the next cycle only mask the samples.
   wire [STAGE_W-1:0] line_end = stage_q[(LINE_STAGES-1)*STAGE_W+:STAGE_W];
