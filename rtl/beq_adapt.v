@@ -474,7 +474,7 @@ module beq_adapt #(
   localparam [SIZES-1:0] FULL_RESET = reached({SET_W{1'b0}});
 
   assign set_count_plus = set_count_q + 1'b1;
-  assign boundary_now = update & full_q[u_log2];
+  assign boundary_now   = update & full_q[u_log2];
 
   always @(*) begin
     set_count_next = set_count_q;
@@ -579,8 +579,8 @@ module beq_adapt #(
         localparam integer WHOLE_W = (index == COEF_C1) ? BEQ_RESID_GRAD_W - BEQ_TAP_GRAD_SHIFT : BEQ_COEF_W + 2;
 
         wire [BEQ_GRAD_W-1:0] plain;
-        wire [GRAD_BITS-1:0] gradient;
-        wire [GRAD_BITS-1:0] plain_wide;
+        wire [ GRAD_BITS-1:0] gradient;
+        wire [ GRAD_BITS-1:0] plain_wide;
         /* verilator lint_off UNUSEDSIGNAL */
         wire [BEQ_COEF_W-1:0] whole;  // read for h1 alone
         /* verilator lint_on UNUSEDSIGNAL */
@@ -622,25 +622,25 @@ module beq_adapt #(
             .ALTERNATE  (index == COEF_C1),
             .RESET_VALUE({{(32 - BEQ_COEF_W) {1'b0}}, RESET_VALUE})
         ) u_integ (
-            .clk             (gclk),
-            .rst_n           (rst_n),
-            .gradient        (gradient),
+            .clk               (gclk),
+            .rst_n             (rst_n),
+            .gradient          (gradient),
             .gradient_alternate(plain_wide),
-            .mu              (mu_next),
-            .take_alternate  (h1_idle),
-            .update          (update),
-            .masked          (mask[index]),
-            .boundary        (boundary_now),
-            .commit          (commit),
-            .load            (load[index]),
-            .load_value      (loaded),
-            .lower_field     (limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W]),
-            .upper_field     (limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W]),
-            .lower_next_field(next_lower[BEQ_COEF_W*index+:BEQ_COEF_W]),
-            .upper_next_field(next_upper[BEQ_COEF_W*index+:BEQ_COEF_W]),
-            .active          (active),
-            .value           (whole),
-            .clamp           (clamp_now[index])
+            .mu                (mu_next),
+            .take_alternate    (h1_idle),
+            .update            (update),
+            .masked            (mask[index]),
+            .boundary          (boundary_now),
+            .commit            (commit),
+            .load              (load[index]),
+            .load_value        (loaded),
+            .lower_field       (limit_lower[BEQ_COEF_W*index+:BEQ_COEF_W]),
+            .upper_field       (limit_upper[BEQ_COEF_W*index+:BEQ_COEF_W]),
+            .lower_next_field  (next_lower[BEQ_COEF_W*index+:BEQ_COEF_W]),
+            .upper_next_field  (next_upper[BEQ_COEF_W*index+:BEQ_COEF_W]),
+            .active            (active),
+            .value             (whole),
+            .clamp             (clamp_now[index])
         );
       end
 

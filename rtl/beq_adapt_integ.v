@@ -182,7 +182,7 @@ module beq_adapt_integ #(
 
   generate
     if (ALTERNATE) begin : g_alternate
-      reg [STEP_W-1:0] alternate_step_q;
+      reg  [ STEP_W-1:0] alternate_step_q;
       wire [STATE_W-1:0] state_alternate;
 
       always @(posedge clk) begin

@@ -120,7 +120,7 @@ module beq_adapt_residual #(
         (* keep *) wire [SUM_W-1:0] parity = a ^ b ^ c;
         (* keep *) wire [SUM_W-2:0] majority = (a[SUM_W-2:0] & b[SUM_W-2:0]) | (a[SUM_W-2:0] & c[SUM_W-2:0]) |
             (b[SUM_W-2:0] & c[SUM_W-2:0]);
-        assign node[BASE+(2*index)*SUM_W+:SUM_W] = parity;
+        assign node[BASE+(2*index)*SUM_W+:SUM_W]   = parity;
         assign node[BASE+(2*index+1)*SUM_W+:SUM_W] = {majority, 1'b0};
       end
 

@@ -33,8 +33,7 @@ module beq_adapt_room #(
   // The upper half is added for both carries out of the lower half, which
   // then only picks one. The halves are kept, because synthesis would
   // otherwise build one ripple chain over the whole width.
-  (* keep *) wire [LOW_W:0] low = {1'b0, parity[LOW_W-1:0]} + {1'b0, carries[LOW_W-1:0]} +
-      {{LOW_W{1'b0}}, ~borrow};
+  (* keep *) wire [LOW_W:0] low = {1'b0, parity[LOW_W-1:0]} + {1'b0, carries[LOW_W-1:0]} + {{LOW_W{1'b0}}, ~borrow};
   (* keep *) wire [HIGH_W-1:0] high = parity[WIDTH-1:LOW_W] + carries[WIDTH-1:LOW_W];
   (* keep *) wire [HIGH_W-1:0] high_carried = parity[WIDTH-1:LOW_W] + carries[WIDTH-1:LOW_W] + 1'b1;
 

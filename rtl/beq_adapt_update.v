@@ -222,8 +222,7 @@ module beq_adapt_update #(
   // ended at the upper limit, where an integrator takes a fraction of ones.
   localparam integer CLAMP_W = BEQ_COEF_W + 2;
 
-  function [CLAMP_W-1:0] commit_clamp(input [BEQ_COEF_W:0] value, input [BEQ_COEF_W:0] low,
-                                      input [BEQ_COEF_W:0] high);
+  function [CLAMP_W-1:0] commit_clamp(input [BEQ_COEF_W:0] value, input [BEQ_COEF_W:0] low, input [BEQ_COEF_W:0] high);
     reg is_above;
     reg is_below;
     begin
@@ -252,19 +251,21 @@ module beq_adapt_update #(
   // that the boundary and the load only pick a result.
   wire late = boundary & updated & ~load;
   wire [BEQ_COEF_W-1:0] early_field = load ? load_value : boundary ? held_whole : active;
+  wire [BEQ_COEF_W:0] lower_next_wide = lower_next[BEQ_COEF_W:0];
+  wire [BEQ_COEF_W:0] upper_next_wide = upper_next[BEQ_COEF_W:0];
   wire [BEQ_COEF_W:0] load_wide = {SIGNED & load_value[BEQ_COEF_W-1], load_value};
   wire [BEQ_COEF_W:0] held_wide = {SIGNED & held_whole[BEQ_COEF_W-1], held_whole};
   wire [BEQ_COEF_W:0] active_wide = {SIGNED & active[BEQ_COEF_W-1], active};
-  (* keep *) wire [CLAMP_W-1:0] load_clamp = commit_clamp(load_wide, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
-  (* keep *) wire [CLAMP_W-1:0] held_clamp = commit_clamp(held_wide, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
-  (* keep *) wire [CLAMP_W-1:0] active_clamp = commit_clamp(active_wide, lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
+  (* keep *) wire [CLAMP_W-1:0] load_clamp = commit_clamp(load_wide, lower_next_wide, upper_next_wide);
+  (* keep *) wire [CLAMP_W-1:0] held_clamp = commit_clamp(held_wide, lower_next_wide, upper_next_wide);
+  (* keep *) wire [CLAMP_W-1:0] active_clamp = commit_clamp(active_wide, lower_next_wide, upper_next_wide);
 
   // The set's value takes a zero fraction at either limit.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CLAMP_W-1:0] early_clamp = load ? load_clamp : boundary ? held_clamp : active_clamp;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [CLAMP_W-1:0] upper_clamp = commit_clamp(upper[BEQ_COEF_W:0], lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
-  wire [CLAMP_W-1:0] lower_clamp = commit_clamp(lower[BEQ_COEF_W:0], lower_next[BEQ_COEF_W:0], upper_next[BEQ_COEF_W:0]);
+  wire [CLAMP_W-1:0] upper_clamp = commit_clamp(upper[BEQ_COEF_W:0], lower_next_wide, upper_next_wide);
+  wire [CLAMP_W-1:0] lower_clamp = commit_clamp(lower[BEQ_COEF_W:0], lower_next_wide, upper_next_wide);
   wire early_commit = commit & early_clamp[0];
   wire upper_commit = commit & upper_clamp[0];
   wire lower_commit = commit & lower_clamp[0];
