@@ -290,7 +290,7 @@ E26   mlsd     beq_mlsd.v:63               control  beq_mlsd         killed
 E27   out      beq_out.v:114               control  mode_switch      killed
 E28   ffe      beq_adder_tree.v:74         control  beq_ffe          killed
 E29   dfe      beq_dfe.v:193               control  beq_dfe          killed
-E30   mlsd     beq_mlsd.v:185              control  beq_mlsd         waived
+E30   mlsd     beq_mlsd.v:185              control  beq_mlsd         equivalent
 E31   mlsd     beq_mlsd.v:227              control  beq_mlsd         killed
 E32   ffe      beq_ffe.v:72                data     beq_ffe          killed
 E34   regs     beq_regs.v:150              control  reg_adapt_reset  killed
@@ -310,6 +310,10 @@ E47   coef     beq_regs_coef.v:197         control  adapt_limits     killed
 ====  =======  ==========================  =======  ===============  ==========
 
 The run ends with 34 rows killed, four proved equivalent and two waived.
+E30 was waived in that run and is now proved equivalent. Its proof was run
+with the rows of the MLSD unit alone (``dv/mutants/run.sh`` with the unit
+``mlsd``), which ended with five rows killed and E04, E10 and E30
+equivalent. The whole table has not been run since.
 
 - E24 stops the data valid of the build without the MLSD. Its test is a line
   of that build, because ``mode_switch`` runs the default build.
@@ -336,12 +340,20 @@ The run ends with 34 rows killed, four proved equivalent and two waived.
   cell reads it. The top level routes the mask only to the adaptation.
 - E02 only refuses to elaborate FFE_POST = 8, a legal build, and a build
   error is not a kill, so it is waived.
-- E30 starts every window with all metrics at -1 instead of 0. Every
-  candidate of a step then moves by the same amount, and the compares read
-  modular differences, so the decisions do not change and no test can catch
-  it. A proof of one ACS step under a common offset did not finish within
-  5 minutes with either engine tried, so the row is waived with that
-  reason.
+- E30 starts every window with all metrics at -1 instead of 0. The proof
+  goes by induction over the window. Its offset task shows that one ACS
+  step, at every position of a window, maps two metric vectors that differ
+  by the same constant in every state (modulo 1,024) to two that again
+  differ by that constant, with the same decisions. Its spread task shows
+  that a vector within 255 of its smallest member maps to another such
+  vector, for any 8-bit branch metrics (the squares are cut), so the
+  modular compares stay an order along the window. The start of a window
+  (every metric 0 or every metric -1) is such a pair with the constant -1.
+  The final state selection compares the same modular differences as a
+  step, which the common offset leaves unchanged, so every decision is the
+  same. That last step is read from the RTL, not proved. Each task is a
+  bounded run of depth 3, which covers every input of a step because the
+  step has no feedback, and both end within a minute.
 
 The proofs run with SymbiYosys in the row's copy, where ``rtl/`` holds the
 changed line and ``gold/`` the unchanged RTL. The miters of E04, E06 and E38
