@@ -4,3 +4,10 @@ bind beq_out beq_out_checker #(
     .LANES(LANES),
     .MLSD (MLSD)
 ) u_out_checker (.*);
+
+bind beq_ffe beq_ffe_checker u_ffe_checker (.*);
+
+bind beq_adapt beq_adapt_checker #(
+    .NTAPS(NTAPS),
+    .NCOEF(NCOEF)
+) u_adapt_checker (.*);
