@@ -1,0 +1,12 @@
+// Free-running clock for multiclock proofs: it toggles at every step.
+module beq_formal_clock (
+    output reg clk
+);
+
+  (* gclk *) reg step;
+
+  initial clk = 1'b0;
+
+  always @(posedge step) clk <= !clk;
+
+endmodule
