@@ -9,6 +9,7 @@ module beq_adapt_checker #(
     commit,
     load,
     load_value,
+    coef_reset,
     coef,
     boundary,
     restart
@@ -27,6 +28,7 @@ module beq_adapt_checker #(
   input logic commit;
   input logic [NCOEF-1:0] load;
   input logic [COEFS_W-1:0] load_value;
+  input logic coef_reset;
   input logic [COEFS_W-1:0] coef;
   input logic boundary;
   input logic restart;
@@ -57,13 +59,19 @@ module beq_adapt_checker #(
   // An adapted coefficient lies within its limits in force. A loaded one
   // takes its load value clamped to the limits after the edge, whatever an
   // update did at that edge, and one not loaded at a commit that is no
-  // adaptation boundary keeps its value, clamped.
+  // adaptation boundary keeps its value, clamped. A coefficient reset loads
+  // the reset set, also over a commit in the same write.
   for (genvar index = 0; index < NCOEF; index++) begin : g_coef
     localparam bit SIGNED = (index != LEVEL);
+    localparam logic [BEQ_COEF_W-1:0] RESET_VALUE = (index == MAIN) ? BEQ_MAIN_RESET :
+        (index == LEVEL) ? BEQ_LEVEL_RESET : '0;
     wire [BEQ_COEF_W-1:0] value = coef[index*BEQ_COEF_W+:BEQ_COEF_W];
     wire [BEQ_COEF_W-1:0] lower = limit_lower[index*BEQ_COEF_W+:BEQ_COEF_W];
     wire [BEQ_COEF_W-1:0] upper = limit_upper[index*BEQ_COEF_W+:BEQ_COEF_W];
     wire [BEQ_COEF_W-1:0] loaded = load_value[index*BEQ_COEF_W+:BEQ_COEF_W];
+
+    assert property (@(posedge clk) disable iff (!rst_n) coef_reset |-> load[index] && loaded == RESET_VALUE)
+    else $error("beq_adapt: coefficient reset does not load the reset value of coefficient %0d", index);
 
     if (index == MAIN) begin : g_main
       assert property (@(posedge clk) disable iff (!rst_n) load[index] |=> value == $past(loaded))

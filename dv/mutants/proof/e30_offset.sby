@@ -19,7 +19,7 @@ smtbmc yices
 
 [script]
 read_verilog -Iinclude beq_acs.v
-read_verilog -formal e30_offset.sv
+read_verilog -formal -Iinclude e30_offset.sv
 offset: chparam -set CHECK 0 e30_offset
 spread: chparam -set CHECK 1 e30_offset
 prep -flatten -top e30_offset

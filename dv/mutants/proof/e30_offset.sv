@@ -1,13 +1,25 @@
 module e30_offset #(
     parameter integer CHECK = 0  // 0: common offset, 1: spread of the metrics
 ) (
-    input wire         clk,
-    input wire [ 95:0] distance_in,
-    input wire [  9:0] base,
-    input wire [ 31:0] above_base,
-    input wire [  9:0] offset,
-    input wire [127:0] path_in
+    clk,
+    distance_in,
+    base,
+    above_base,
+    offset,
+    path_in
 );
+
+  `include "beq_defs.vh"
+
+  localparam integer CLIP_W = $clog2(BEQ_DIFF_MAX + 1);
+  localparam integer DISTANCE_BUS_W = BEQ_STATES * BEQ_STATES * CLIP_W;
+
+  input wire clk;
+  input wire [DISTANCE_BUS_W-1:0] distance_in;
+  input wire [9:0] base;
+  input wire [31:0] above_base;
+  input wire [9:0] offset;
+  input wire [127:0] path_in;
 
   // METRIC VECTORS OF A WINDOW
   // Every metric vector that a step takes is a base plus four 8-bit terms,
