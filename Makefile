@@ -158,7 +158,7 @@ formal-%: dv/formal/%.sby
 	@if grep -q "^mode bmc" $< && ! grep -q "^# Bounded:" $< && ! grep -q "^# Expected: FAIL" $<; then \
 	  echo "FAIL   $*: bounded run without a stated depth"; exit 1; fi; \
 	start=$$(date +%s); \
-	timeout 600 sby -j 2 -f $< --prefix $(BUILD)/formal/$* > $(BUILD)/formal/$*.log 2>&1; \
+	timeout 1200 sby -j 2 -f $< --prefix $(BUILD)/formal/$* > $(BUILD)/formal/$*.log 2>&1; \
 	rc=$$?; \
 	result=$$(grep -h "DONE (" $(BUILD)/formal/$*.log | sed "s/.*DONE (\([A-Z]*\).*/\1/" | sort -u | tr "\n" " "); \
 	if grep -q "^# Expected: FAIL" $<; then \

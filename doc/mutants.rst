@@ -312,8 +312,8 @@ E47   coef     beq_regs_coef.v:197         control  adapt_limits     killed
 The run ends with 34 rows killed, four proved equivalent and two waived.
 E30 was waived in that run and is now proved equivalent. Its proof was run
 with the rows of the MLSD unit alone (``dv/mutants/run.sh`` with the unit
-``mlsd``), which ended with five rows killed and E04, E10 and E30
-equivalent. The whole table has not been run since.
+``mlsd``) on the MLSD with the quarter-LSB branch metric, which ended with
+six rows killed and E04 and E30 equivalent. The whole table has not been run since.
 
 - E24 stops the data valid of the build without the MLSD. Its test is a line
   of that build, because ``mode_switch`` runs the default build.

@@ -499,12 +499,21 @@ Bataan-EQ proofs
 ~~~~~~~~~~~~~~~~
 
 The Bataan-EQ proofs follow the same rules and run in the same ``make
-formal`` (targets ``formal-beq_out`` and ``formal-beq_dfe``). The same
-properties are written as concurrent assertions in two bound checkers,
-``beq_out_checker`` on ``beq_out`` and ``beq_dfe_checker`` on ``beq_dfe``,
-which the top-level testbench compiles through
-``dv/checkers/beq_unit_checkers.f``. The DFE checker also compares the error
-signs with the serial recursion.
+formal`` (targets ``formal-beq_out``, ``formal-beq_dfe``, ``formal-beq_coef``,
+``formal-beq_coef_masked`` and ``formal-beq_set``). Each proof runs at most
+two engine processes at a time (``sby -j 2``) and is stopped after 1,200 s,
+which fails it. The same properties are written as concurrent assertions in
+bound checkers, which the top-level testbench compiles through
+``dv/checkers/beq_unit_checkers.f``: ``beq_out_checker`` on ``beq_out``,
+``beq_dfe_checker`` on ``beq_dfe``, ``beq_adapt_checker`` on ``beq_adapt`` and
+``beq_ffe_checker`` on ``beq_ffe``. The DFE checker also compares the error
+signs with the serial recursion. The FFE checker covers the ``L`` and ``P``
+that leave with a word, because the proof of its samples compares two copies
+of the FFE, which no single simulation can do.
+
+A proof whose file carries the line ``# Expected: FAIL`` shows a known issue.
+It passes the target when it ends FAIL (reported as XFAIL) or PASS (XPASS),
+and fails it on an error or an undecided result like every other proof.
 
 ===========  =====================================  ==================  =================  ======  ========
 proof        property                               size                mode and depth     result  run time
@@ -519,13 +528,52 @@ DFE          the prefix-resolved decisions, the     16 lanes, free y,   4 slice 
              word's own L and P equal the serial    code and enable     word task,
              recursion across words and valid                           k-induction,
              gaps                                                       k = 4
+coefficient  every adapted coefficient lies         16 lanes,           k-induction,       PASS    317 s
+set          within its limits in force; the set    FFE_POST = 2,       k = 8 steps
+             and the limits in force change only    registers and       (4 clock cycles),
+             after a set boundary; a commit or      adaptation, free    smtbmc yices
+             coefficient reset loads its            APB transfers
+             coefficients with their load values    without ADAPT_MASK
+             clamped to the limits after the        writes, samples,
+             edge, whatever an update does at       decisions, resets
+             that edge; a coefficient not loaded
+             keeps its value, clamped; a
+             coefficient reset loads the reset
+             set
+masked       the same, with ADAPT_MASK written:     as above, one       bmc, depth 52      XFAIL   85 s
+boundary     fails on the scenario below            fixed scenario      (26 clock
+                                                                        cycles)
+FFE set      every output of a word (samples of     16 lanes,           bmc, depth 14,     PASS    64 s
+             every lane, valid, L and P) comes      FFE_POST = 2, two   smtbmc bitwuzla
+             from the set of its own edge           copies, free
+                                                    samples, sets
+                                                    and resets
 ===========  =====================================  ==================  =================  ======  ========
 
-The run times are those of one run of each proof on its own, the DFE proof
-with two of its five tasks at a time. The results are on the RTL with 10-bit taps and ``L`` and ``P`` in quarter y
-LSBs. Not yet proved formally: that every coefficient set in use lies within
-the limits in force for it, and that a set is never split across a word.
-The top-level checker and the adaptation tests cover both in simulation.
+The run times are those of one run of each target with ``make -j 2`` on
+8 cores shared with other jobs. The results are on the RTL with 10-bit taps
+and ``L`` and ``P`` in quarter y LSBs.
+
+What the coefficient proofs cover, and what they leave to simulation:
+
+- Proved: the limits property of design review EQ-08 for every set that the
+  registers and the adaptation form, as long as ADAPT_MASK is not written;
+  that the active set and the limits in force change only after an
+  adaptation boundary, a commit or a coefficient reset (reported by the
+  ``boundary`` and ``restart`` outputs one edge later); that a commit wins
+  over an update of the same coefficient at its edge, and a coefficient
+  reset over a commit; that the FFE computes every lane of a word, and the
+  ``L`` and ``P`` that travel with it, from the set of the word's own edge.
+  The DFE proof already shows that the DFE slices every word with its own
+  ``L`` and ``P``.
+- Not proved: the limits property with ADAPT_MASK written, which fails
+  (known issues, Bataan-EQ); that every MLSD window of a word uses its own
+  ``L`` and ``P`` (the targets travel with the word through ``target_q``),
+  which the MLSD unit test and the agreement tests check against the model;
+  that the adaptation's regressors take the ``L`` of their own word; and any
+  size above 16 lanes and FFE_POST = 2. Every unit holds one set register
+  for all lanes of a word, so the lane count does not enter the set
+  handling, but the larger sizes were not run.
 
 Notes on the harnesses:
 
@@ -549,7 +597,36 @@ Notes on the harnesses:
   reach every value. The word task then walks the DFE's own maps lane by lane
   from the last decision of the last valid word and proves the prefix and the
   outputs by induction.
-- Both proofs read names inside the units: the slice maps, the registered
-  prefix level, the prefix and the previous decision of the DFE, and the mode
-  and switch registers of the output select. A renamed register must be
-  renamed there too.
+- Coefficient set. The harness joins the registers (``beq_regs`` with
+  ``beq_regs_coef``) and the adaptation as the top level does, and states
+  every property on the ports of the adaptation: the set, the limits in
+  force, the loads and their values, and the ``boundary`` and ``restart``
+  events. APB transfers follow APB3: a setup phase is followed by an access
+  phase with the same address, direction and data, and PENABLE is high only
+  in an access phase. Everything else is free, including a reset at any
+  step. The proof runs with both clock edges (``multiclock on``), because the
+  adaptation's registers run on the clock of its gate, and a clock module
+  read as formal Verilog toggles the clock at every step. The induction is
+  helped by four internal invariants: the pending-transfer flop of the
+  registers equals the harness's own, a limit shadow that is not written
+  equals its limit in force, the whole part of an integrator that is not
+  overridden lies in its coefficient's format, and every mask bit is 0.
+- Masked boundary. The same harness with the scenario of the known issue
+  fixed by assumptions: ADAPT_GEAR with MU_FAST 0 at edge 2, ADAPT_CTRL with
+  U = 2 at edge 4, adaptation words at edges 5 and 12, LIMIT0 written as 0
+  at edge 7, a commit at edge 18 and ADAPT_MASK bit 0 at edge 20. The
+  boundary at edge 23 loads ``c(-2)`` from its integrator, outside its
+  limits of 0.
+- FFE set. Two copies of the FFE take the same samples. The second copy
+  takes the first copy's set at the edge of one marked word and any other
+  set at every other edge, and the outputs of the marked word must be equal.
+  Every flop of the FFE loads at every edge, so its state after six edges
+  follows from the inputs alone, and the word of edge 7, with free inputs
+  and resets before it, stands for every word. Its outputs are seen at
+  step 13, so depth 14 is complete.
+- The proofs read names inside the units: the slice maps, the registered
+  prefix level, the prefix and the previous decision of the DFE, the mode
+  and switch registers of the output select, and for the coefficient set the
+  pending-transfer flop, the limit shadows, the written flags and limits in
+  force of the registers and the integrators and overrides of the
+  adaptation. A renamed register must be renamed there too.

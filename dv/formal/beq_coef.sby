@@ -15,7 +15,7 @@ smtbmc yices
 
 [script]
 read_verilog -formal beq_formal_clock.v
-read_slang -I include --extern-modules -G MASK_WRITES=0 -G HELPERS=1 blt_clock_gate.v beq_regs_coef.v beq_regs.v beq_adapt.v beq_coef_formal.sv --top beq_coef_formal
+read_slang -I include --extern-modules -G MASK_WRITES=0 -G HELPERS=1 blt_clock_gate.v beq_regs_coef.v beq_regs.v beq_adapt.v beq_adapt_integ.v beq_adapt_update.v beq_adapt_residual.v beq_coef_formal.sv --top beq_coef_formal
 prep -top beq_coef_formal
 techmap t:$shiftx t:$shift
 setundef -anyseq
@@ -25,6 +25,9 @@ rtl/blt_clock_gate.v
 rtl/beq_regs_coef.v
 rtl/beq_regs.v
 rtl/beq_adapt.v
+rtl/beq_adapt_integ.v
+rtl/beq_adapt_update.v
+rtl/beq_adapt_residual.v
 include rtl/include
 dv/formal/beq_formal_clock.v
 dv/formal/beq_coef_formal.sv

@@ -71,7 +71,6 @@ module beq_coef_formal #(
   wire [       15:0] fast_sets;
   wire               gear_restart;
   wire [  NCOEF-1:0] mask;
-  wire [  NCOEF-1:0] mask_next;
   wire [COEFS_W-1:0] limit_lower;
   wire [COEFS_W-1:0] limit_upper;
   wire [COEFS_W-1:0] next_lower;
@@ -112,7 +111,6 @@ module beq_coef_formal #(
       .fast_sets    (fast_sets),
       .gear_restart (gear_restart),
       .mask         (mask),
-      .mask_next    (mask_next),
       .limit_lower  (limit_lower),
       .limit_upper  (limit_upper),
       .next_lower   (next_lower),
@@ -158,7 +156,6 @@ module beq_coef_formal #(
       .fast_sets   (fast_sets),
       .gear_restart(gear_restart),
       .mask        (mask),
-      .mask_next   (mask_next),
       .limit_lower (limit_lower),
       .limit_upper (limit_upper),
       .next_lower  (next_lower),
@@ -285,8 +282,8 @@ module beq_coef_formal #(
       for (index = 0; index < NCOEF; index = index + 1) begin : g_coef
         if (index != MAIN) begin : g_adapted
           localparam SIGNED = (index != LEVEL);
-          wire signed [15:0] whole = $signed(u_adapt.g_coef[index].g_adapted.whole_q) +
-              $signed({15'd0, u_adapt.g_coef[index].g_adapted.whole_carry_q});
+          wire signed [15:0] whole = $signed(u_adapt.g_coef[index].g_adapted.u_integ.whole_q) +
+              $signed({15'd0, u_adapt.g_coef[index].g_adapted.u_integ.whole_carry_q});
 
           always @* begin
             if (!first) begin
@@ -294,7 +291,7 @@ module beq_coef_formal #(
                 assert (u_regs.u_coef.g_coef[index].g_adapted.lower_shadow_q == u_regs.u_coef.g_coef[index].g_adapted.lower_q);
                 assert (u_regs.u_coef.g_coef[index].g_adapted.upper_shadow_q == u_regs.u_coef.g_coef[index].g_adapted.upper_q);
               end
-              if (!u_adapt.g_coef[index].g_adapted.override_q) begin
+              if (!u_adapt.g_coef[index].g_adapted.u_integ.override_q) begin
                 if (SIGNED) assert (whole >= -16'sd512 && whole <= 16'sd511);
                 else assert (whole >= 16'sd0 && whole <= 16'sd1023);
               end
