@@ -4,6 +4,8 @@
 # maps a vector within 255 of its smallest member to another such vector
 # (spread task). The final state selection compares the same modular
 # differences as a step, so the decisions of every window are the same.
+# The squares are cut after both copies' distance registers are merged, so
+# both tasks hold for any 8-bit branch metrics.
 # Bounded: a step has no feedback and every flop loads from the inputs of
 # the last two edges, so depth 3 from a free start covers every input.
 [tasks]
@@ -23,9 +25,9 @@ read_verilog -formal -Iinclude e30_offset.sv
 offset: chparam -set CHECK 0 e30_offset
 spread: chparam -set CHECK 1 e30_offset
 prep -flatten -top e30_offset
-spread: cutpoint w:*square*
 opt -full
 opt_merge -share_all
+cutpoint w:*square*
 
 [files]
 rtl/beq_acs.v
