@@ -346,14 +346,16 @@ six rows killed and E04 and E30 equivalent. The whole table has not been run sin
   by the same constant in every state (modulo 1,024) to two that again
   differ by that constant, with the same decisions. Its spread task shows
   that a vector within 255 of its smallest member maps to another such
-  vector, for any 8-bit branch metrics (the squares are cut), so the
-  modular compares stay an order along the window. The start of a window
+  vector, so the modular compares stay an order along the window. Both
+  tasks cut the squares, after the two copies' distance registers are
+  merged, so they hold for any 8-bit branch metric. The start of a window
   (every metric 0 or every metric -1) is such a pair with the constant -1.
   The final state selection compares the same modular differences as a
   step, which the common offset leaves unchanged, so every decision is the
   same. That last step is read from the RTL, not proved. Each task is a
   bounded run of depth 3, which covers every input of a step because the
-  step has no feedback, and both end within a minute.
+  step has no feedback. On a loaded machine the tasks took 85 s and 127 s,
+  about half of it reading the 64 steps.
 
 The proofs run with SymbiYosys in the row's copy, where ``rtl/`` holds the
 changed line and ``gold/`` the unchanged RTL. The miters of E04, E06 and E38
