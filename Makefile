@@ -142,10 +142,8 @@ elab-%:
 
 # FORMAL PROOFS
 # Every proof must end PASS. A proof in bmc mode counts only with a "# Bounded:"
-# line that gives the reason for its depth. A proof with an "# Expected: FAIL"
-# line shows a known issue: it counts when it ends FAIL (XFAIL) or PASS (XPASS),
-# and like every proof it fails on an error or an undecided result. Each proof
-# runs at most two engine processes at a time.
+# line that gives the reason for its depth. Each proof runs at most two engine
+# processes at a time.
 FORMAL_PROOFS  := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_TARGETS := $(addprefix formal-,$(basename $(notdir $(FORMAL_PROOFS))))
 
@@ -155,20 +153,14 @@ formal:
 
 formal-%: dv/formal/%.sby
 	@mkdir -p $(BUILD)/formal
-	@if grep -q "^mode bmc" $< && ! grep -q "^# Bounded:" $< && ! grep -q "^# Expected: FAIL" $<; then \
+	@if grep -q "^mode bmc" $< && ! grep -q "^# Bounded:" $<; then \
 	  echo "FAIL   $*: bounded run without a stated depth"; exit 1; fi; \
 	start=$$(date +%s); \
 	timeout 1200 sby -j 2 -f $< --prefix $(BUILD)/formal/$* > $(BUILD)/formal/$*.log 2>&1; \
 	rc=$$?; \
 	result=$$(grep -h "DONE (" $(BUILD)/formal/$*.log | sed "s/.*DONE (\([A-Z]*\).*/\1/" | sort -u | tr "\n" " "); \
-	if grep -q "^# Expected: FAIL" $<; then \
-	  case "$$result" in "FAIL ") shown=XFAIL ;; "PASS ") shown=XPASS ;; *) shown=$${result:-ERROR} ;; esac; \
-	  printf "%-6s %-14s %4ds  %s\n" "$$shown" $* $$(( $$(date +%s) - start )) $(BUILD)/formal/$*.log; \
-	  test "$$shown" = XFAIL || test "$$shown" = XPASS; \
-	else \
-	  printf "%-6s %-14s %4ds  %s\n" "$${result:-ERROR}" $* $$(( $$(date +%s) - start )) $(BUILD)/formal/$*.log; \
-	  test $$rc -eq 0 && test "$$result" = "PASS "; \
-	fi
+	printf "%-6s %-14s %4ds  %s\n" "$${result:-ERROR}" $* $$(( $$(date +%s) - start )) $(BUILD)/formal/$*.log; \
+	test $$rc -eq 0 && test "$$result" = "PASS "
 
 # SYNTHESIS
 synth: synth-top

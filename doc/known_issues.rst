@@ -77,18 +77,6 @@ Open design issues:
 - On the first valid word after reset or after invalid words, lane 0's
   residual is ``3L`` instead of the zero of the plain regressor (design review
   EQ-13). It adds one biased lane to one update in 16 phases after each gap.
-- A coefficient can leave its limits in force at a masked adaptation
-  boundary (design review EQ-08). A commit clamps the set's value to the
-  limits it loads, and the integrator only where that value was clamped. With
-  U above 1 an integrator can have moved since the last boundary, so a
-  commit that tightens the limits can leave it outside them while the set
-  lies inside. Masked, the coefficient is not updated, and the next
-  boundary loads its integrator unclamped, as the Adaptation section of the
-  specification prescribes. ``make formal-beq_coef_masked`` shows it (an
-  expected failure), and ``formal-beq_coef`` proves the limits property only
-  without ADAPT_MASK writes. A fix clamps every integrator at a commit or
-  coefficient reset edge, or the value loaded at a masked boundary, and
-  changes the specification, the model and the adaptation unit.
 - The clock-gate enables of the adaptation and the monitor come from
   registers outside their gates, but the elaboration check of synthesis
   still reports every register that feeds a gate enable. The 15 reports are
@@ -174,8 +162,7 @@ Missed targets:
 
 Checks not yet run:
 
-- The Bataan-EQ coefficient proofs run at 16 lanes and FFE_POST = 2. The
-  limits property is proved without ADAPT_MASK writes only (above). That
+- The Bataan-EQ coefficient proofs run at 16 lanes and FFE_POST = 2. That
   every MLSD window of a word uses the word's own ``L`` and ``P`` is not
   proved and is checked by the MLSD unit test and the agreement tests. The
   DFE proof leaves out the error signs and error bits, whose induction did

@@ -499,8 +499,8 @@ Bataan-EQ proofs
 ~~~~~~~~~~~~~~~~
 
 The Bataan-EQ proofs follow the same rules and run in the same ``make
-formal`` (targets ``formal-beq_out``, ``formal-beq_dfe``, ``formal-beq_coef``,
-``formal-beq_coef_masked`` and ``formal-beq_set``). Each proof runs at most
+formal`` (targets ``formal-beq_out``, ``formal-beq_dfe``, ``formal-beq_coef``
+and ``formal-beq_set``). Each proof runs at most
 two engine processes at a time (``sby -j 2``) and is stopped after 1,200 s,
 which fails it. The same properties are written as concurrent assertions in
 bound checkers, which the top-level testbench compiles through
@@ -510,10 +510,6 @@ bound checkers, which the top-level testbench compiles through
 signs with the serial recursion. The FFE checker covers the ``L`` and ``P``
 that leave with a word, because the proof of its samples compares two copies
 of the FFE, which no single simulation can do.
-
-A proof whose file carries the line ``# Expected: FAIL`` shows a known issue.
-It passes the target when it ends FAIL (reported as XFAIL) or PASS (XPASS),
-and fails it on an error or an undecided result like every other proof.
 
 ===========  =====================================  ==================  =================  ======  ========
 proof        property                               size                mode and depth     result  run time
@@ -528,21 +524,18 @@ DFE          the prefix-resolved decisions, the     16 lanes, free y,   4 slice 
              word's own L and P equal the serial    code and enable     word task,
              recursion across words and valid                           k-induction,
              gaps                                                       k = 4
-coefficient  every adapted coefficient lies         16 lanes,           k-induction,       PASS    317 s
+coefficient  every adapted coefficient lies         16 lanes,           k-induction,       PASS    74 s
 set          within its limits in force; the set    FFE_POST = 2,       k = 8 steps
              and the limits in force change only    registers and       (4 clock cycles),
              after a set boundary; a commit or      adaptation, free    smtbmc yices
-             coefficient reset loads its            APB transfers
-             coefficients with their load values    without ADAPT_MASK
-             clamped to the limits after the        writes, samples,
-             edge, whatever an update does at       decisions, resets
+             coefficient reset loads its            APB transfers,
+             coefficients with their load values    samples,
+             clamped to the limits after the        decisions, masks
+             edge, whatever an update does at       and resets
              that edge; a coefficient not loaded
              keeps its value, clamped; a
              coefficient reset loads the reset
              set
-masked       the same, with ADAPT_MASK written:     as above, one       bmc, depth 52      XFAIL   85 s
-boundary     fails on the scenario below            fixed scenario      (26 clock
-                                                                        cycles)
 FFE set      every output of a word (samples of     16 lanes,           bmc, depth 14,     PASS    64 s
              every lane, valid, L and P) comes      FFE_POST = 2, two   smtbmc bitwuzla
              from the set of its own edge           copies, free
@@ -556,24 +549,23 @@ and ``L`` and ``P`` in quarter y LSBs.
 
 What the coefficient proofs cover, and what they leave to simulation:
 
-- Proved: the limits property of design review EQ-08 for every set that the
-  registers and the adaptation form, as long as ADAPT_MASK is not written;
-  that the active set and the limits in force change only after an
-  adaptation boundary, a commit or a coefficient reset (reported by the
-  ``boundary`` and ``restart`` outputs one edge later); that a commit wins
-  over an update of the same coefficient at its edge, and a coefficient
-  reset over a commit; that the FFE computes every lane of a word, and the
-  ``L`` and ``P`` that travel with it, from the set of the word's own edge.
-  The DFE proof already shows that the DFE slices every word with its own
-  ``L`` and ``P``.
-- Not proved: the limits property with ADAPT_MASK written, which fails
-  (known issues, Bataan-EQ); that every MLSD window of a word uses its own
-  ``L`` and ``P`` (the targets travel with the word through ``target_q``),
-  which the MLSD unit test and the agreement tests check against the model;
-  that the adaptation's regressors take the ``L`` of their own word; and any
-  size above 16 lanes and FFE_POST = 2. Every unit holds one set register
-  for all lanes of a word, so the lane count does not enter the set
-  handling, but the larger sizes were not run.
+- Proved: the limits property of design review EQ-08 for every set that
+  the registers and the adaptation form, masked coefficients included; that
+  the active set and the limits in force change only after an adaptation
+  boundary, a commit or a coefficient reset (reported by the ``boundary``
+  and ``restart`` outputs one edge later); that a commit wins over an
+  update of the same coefficient at its edge, and a coefficient reset over
+  a commit; that the FFE computes every lane of a word, and the ``L`` and
+  ``P`` that travel with it, from the set of the word's own edge. The DFE
+  proof already shows that the DFE slices every word with its own ``L`` and
+  ``P``.
+- Not proved: that every MLSD window of a word uses its own ``L`` and ``P``
+  (the targets travel with the word through ``target_q``), which the MLSD
+  unit test and the agreement tests check against the model; that the
+  adaptation's regressors take the ``L`` of their own word; and any size
+  above 16 lanes and FFE_POST = 2. Every unit holds one set register for
+  all lanes of a word, so the lane count does not enter the set handling,
+  but the larger sizes were not run.
 
 Notes on the harnesses:
 
@@ -607,16 +599,15 @@ Notes on the harnesses:
   step. The proof runs with both clock edges (``multiclock on``), because the
   adaptation's registers run on the clock of its gate, and a clock module
   read as formal Verilog toggles the clock at every step. The induction is
-  helped by four internal invariants: the pending-transfer flop of the
-  registers equals the harness's own, a limit shadow that is not written
-  equals its limit in force, the whole part of an integrator that is not
-  overridden lies in its coefficient's format, and every mask bit is 0.
-- Masked boundary. The same harness with the scenario of the known issue
-  fixed by assumptions: ADAPT_GEAR with MU_FAST 0 at edge 2, ADAPT_CTRL with
-  U = 2 at edge 4, adaptation words at edges 5 and 12, LIMIT0 written as 0
-  at edge 7, a commit at edge 18 and ADAPT_MASK bit 0 at edge 20. The
-  boundary at edge 23 loads ``c(-2)`` from its integrator, outside its
-  limits of 0.
+  helped by internal invariants: the pending-transfer flop of the registers
+  equals the harness's own, a limit shadow that is not written equals its
+  limit in force, an integrator's override holds its whole part, and the
+  whole part of every integrator lies in its coefficient's format and
+  within the limits in force, which a masked boundary loads unclamped. The
+  RTL before every integrator was clamped at a commit failed this proof: a
+  commit that tightened the limits while an integrator had moved since the
+  last boundary, followed by the coefficient's mask bit and a boundary,
+  left the set outside its limits.
 - FFE set. Two copies of the FFE take the same samples. The second copy
   takes the first copy's set at the edge of one marked word and any other
   set at every other edge, and the outputs of the marked word must be equal.
@@ -628,5 +619,4 @@ Notes on the harnesses:
   prefix level, the prefix and the previous decision of the DFE, the mode
   and switch registers of the output select, and for the coefficient set the
   pending-transfer flop, the limit shadows, the written flags and limits in
-  force of the registers and the integrators and overrides of the
-  adaptation. A renamed register must be renamed there too.
+  force of the registers and the integrator units of the adaptation. A renamed register must be renamed there too.

@@ -1,8 +1,4 @@
-module beq_coef_formal #(
-    parameter integer MASK_WRITES = 1,  // 0: ADAPT_MASK is never written, every mask bit stays 0
-    parameter integer WITNESS = 0,  // 1: the scenario of a masked boundary after a commit
-    parameter integer HELPERS = 0  // 1: internal invariants that close a k-induction
-) (
+module beq_coef_formal (
     input wire        rst_n,
     input wire        psel,
     input wire        penable,
@@ -18,7 +14,6 @@ module beq_coef_formal #(
 );
 
   `include "beq_defs.vh"
-  `include "beq_regs.vh"
 
   localparam integer LANES = 16;
   localparam integer FFE_POST = 2;
@@ -60,7 +55,6 @@ module beq_coef_formal #(
   always @* begin
     if (pending_q) assume (psel && penable && paddr == paddr_q && pwrite == pwrite_q && pwdata == pwdata_q);
     else assume (!penable);
-    if (MASK_WRITES == 0) assume (!(psel && pwrite && paddr[11:2] == BEQ_REG_ADAPT_MASK[11:2]));
   end
 
   // REGISTERS AND ADAPTATION
@@ -266,64 +260,37 @@ module beq_coef_formal #(
   end
 
   // INDUCTION HELPERS
-  // Without masks: the pending-transfer flop of the registers is the
-  // harness's own, a limit shadow not written equals its limit in force,
-  // and an integrator not overridden has its whole part in the format's
-  // range. These names are read inside the units.
+  // The pending-transfer flop of the registers is the harness's own, a
+  // limit shadow not written equals its limit in force, an override holds
+  // the integrator's whole part, and the whole part of every integrator lies
+  // within the limits in force, which a masked boundary loads unclamped.
+  // These names are read inside the units.
+  always @* if (!first) assert (u_regs.armed_q == pending_q);
+
   generate
-    if (HELPERS != 0) begin : g_helpers
-      always @* begin
-        if (!first) begin
-          assert (mask == 0);
-          assert (u_regs.armed_q == pending_q);
-        end
-      end
+    for (index = 0; index < NCOEF; index = index + 1) begin : g_helper
+      if (index != MAIN) begin : g_adapted
+        localparam SIGNED = (index != LEVEL);
+        wire signed [15:0] whole = $signed(u_adapt.g_coef[index].g_adapted.u_integ.integ_whole_q) +
+            $signed({15'd0, u_adapt.g_coef[index].g_adapted.u_integ.integ_carry_q});
+        wire [9:0] integrator = u_adapt.g_coef[index].g_adapted.u_integ.value;
+        wire [9:0] override_whole = u_adapt.g_coef[index].g_adapted.u_integ.override_whole_q;
+        wire signed [15:0] override_wide = SIGNED ? $signed({{6{override_whole[9]}}, override_whole}) :
+            $signed({6'd0, override_whole});
 
-      for (index = 0; index < NCOEF; index = index + 1) begin : g_coef
-        if (index != MAIN) begin : g_adapted
-          localparam SIGNED = (index != LEVEL);
-          wire signed [15:0] whole = $signed(u_adapt.g_coef[index].g_adapted.u_integ.whole_q) +
-              $signed({15'd0, u_adapt.g_coef[index].g_adapted.u_integ.whole_carry_q});
-
-          always @* begin
-            if (!first) begin
-              if (!u_regs.u_coef.g_coef[index].g_adapted.limit_written_q) begin
-                assert (u_regs.u_coef.g_coef[index].g_adapted.lower_shadow_q == u_regs.u_coef.g_coef[index].g_adapted.lower_q);
-                assert (u_regs.u_coef.g_coef[index].g_adapted.upper_shadow_q == u_regs.u_coef.g_coef[index].g_adapted.upper_q);
-              end
-              if (!u_adapt.g_coef[index].g_adapted.u_integ.override_q) begin
-                if (SIGNED) assert (whole >= -16'sd512 && whole <= 16'sd511);
-                else assert (whole >= 16'sd0 && whole <= 16'sd1023);
-              end
+        always @* begin
+          if (!first) begin
+            if (!u_regs.u_coef.g_coef[index].g_adapted.limit_written_q) begin
+              assert (u_regs.u_coef.g_coef[index].g_adapted.lower_shadow_q == u_regs.u_coef.g_coef[index].g_adapted.lower_q);
+              assert (u_regs.u_coef.g_coef[index].g_adapted.upper_shadow_q == u_regs.u_coef.g_coef[index].g_adapted.upper_q);
             end
+            if (u_adapt.g_coef[index].g_adapted.u_integ.override_q)
+              assert (whole == override_wide && !u_adapt.g_coef[index].g_adapted.u_integ.integ_carry_q);
+            if (SIGNED) assert (whole >= -16'sd512 && whole <= 16'sd511);
+            else assert (whole >= 16'sd0 && whole <= 16'sd1023);
+            assert (integrator == clamped(integrator, limit_lower[index*10+:10], limit_upper[index*10+:10], SIGNED));
           end
         end
-      end
-    end
-  endgenerate
-
-  // WITNESS
-  // A commit tightens the limits of c(-2) to 0 while its integrator has
-  // moved since the last boundary (U = 2), then c(-2) is masked, and the
-  // next boundary loads its integrator, which lies outside the limits.
-  reg [4:0] cycle = 5'd0;
-
-  always @(posedge clk) if (cycle != 5'd31) cycle <= cycle + 5'd1;
-
-  generate
-    if (WITNESS != 0) begin : g_witness
-      always @* begin
-        assume (rst_n == (cycle != 5'd0));
-        assume (!adapt_freeze);
-        assume (adc_valid == (cycle == 5'd5 || cycle == 5'd12));
-        case (cycle)
-          5'd1, 5'd2: assume (psel && penable == (cycle == 5'd2) && pwrite && paddr == BEQ_REG_ADAPT_GEAR && pwdata == 32'h1800_0000);
-          5'd3, 5'd4: assume (psel && penable == (cycle == 5'd4) && pwrite && paddr == BEQ_REG_ADAPT_CTRL && pwdata == 32'h11);
-          5'd6, 5'd7: assume (psel && penable == (cycle == 5'd7) && pwrite && paddr == BEQ_REG_LIMIT0 && pwdata == 32'h0);
-          5'd17, 5'd18: assume (psel && penable == (cycle == 5'd18) && pwrite && paddr == BEQ_REG_COMMIT && pwdata == 32'h1);
-          5'd19, 5'd20: assume (psel && penable == (cycle == 5'd20) && pwrite && paddr == BEQ_REG_ADAPT_MASK && pwdata == 32'h1);
-          default: assume (!psel);
-        endcase
       end
     end
   endgenerate
