@@ -1,4 +1,3 @@
-// Free-running clock for multiclock proofs: it toggles at every step.
 module beq_formal_clock (
     output reg clk
 );
