@@ -500,16 +500,15 @@ Bataan-EQ proofs
 
 The Bataan-EQ proofs follow the same rules and run in the same ``make
 formal`` (targets ``formal-beq_out``, ``formal-beq_dfe``, ``formal-beq_coef``
-and ``formal-beq_set``). Each proof runs at most
-two engine processes at a time (``sby -j 2``) and is stopped after 1,200 s,
-which fails it. The same properties are written as concurrent assertions in
+and ``formal-beq_set``). Each proof runs at most two engine processes at a
+time (``sby -j 2``) and is stopped after 1,200 s, which fails it. The same properties are written as concurrent assertions in
 bound checkers, which the top-level testbench compiles through
 ``dv/checkers/beq_unit_checkers.f``: ``beq_out_checker`` on ``beq_out``,
 ``beq_dfe_checker`` on ``beq_dfe``, ``beq_adapt_checker`` on ``beq_adapt`` and
 ``beq_ffe_checker`` on ``beq_ffe``. The DFE checker also compares the error
-signs with the serial recursion. The FFE checker covers the ``L`` and ``P``
-that leave with a word, because the proof of its samples compares two copies
-of the FFE, which no single simulation can do.
+signs with the serial recursion. The FFE checker covers only the ``L`` and
+``P`` that leave with a word, because the proof for its ``y`` compares two
+copies of the FFE, which a single simulation cannot do.
 
 ===========  =====================================  ==================  =================  ======  ========
 proof        property                               size                mode and depth     result  run time
@@ -536,9 +535,9 @@ set          within its limits in force; the set    FFE_POST = 2,       k = 8 st
              keeps its value, clamped; a
              coefficient reset loads the reset
              set
-FFE set      every output of a word (samples of     16 lanes,           bmc, depth 14,     PASS    64 s
-             every lane, valid, L and P) comes      FFE_POST = 2, two   smtbmc bitwuzla
-             from the set of its own edge           copies, free
+FFE set      every output of a word (y of every     16 lanes,           bmc, depth 14,     PASS    64 s
+             lane, valid, L and P) comes from the   FFE_POST = 2, two   smtbmc bitwuzla
+             set of its own edge                    copies, free
                                                     samples, sets
                                                     and resets
 ===========  =====================================  ==================  =================  ======  ========
