@@ -9,7 +9,7 @@ read_verilog -Iinclude gold_beq_dfe_prefix.v gold_beq_dfe.v
 rename beq_dfe beq_dfe_gold
 rename beq_dfe_prefix beq_dfe_prefix_gold
 read_verilog -Iinclude beq_dfe_prefix.v beq_dfe.v
-read_verilog -formal e06_lanes.sv
+read_verilog -formal -Iinclude e06_lanes.sv
 prep -flatten -top e06_lanes
 opt -full
 opt_merge -share_all

@@ -1,17 +1,29 @@
 module e06_lanes (
-    input wire          clk,
-    input wire          rst_n,
-    input wire [32*9-1:0] y_data,
-    input wire          y_valid,
-    input wire [   7:0] y_level,
-    input wire [   8:0] y_isi,
-    input wire [   6:0] dac_code,
-    input wire          thr_enable
+    clk,
+    rst_n,
+    y_data,
+    y_valid,
+    y_level,
+    y_isi,
+    dac_code,
+    thr_enable
 );
+
+  `include "beq_defs.vh"
 
   // The changed check refuses only 16 lanes, so the copies are compared at
   // 32 lanes, the smallest build that both elaborate.
   localparam integer LANES = 32;
+  localparam integer SAMPLES = LANES / BEQ_SAMPLE_STRIDE;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BEQ_Y_W*LANES-1:0] y_data;
+  input wire y_valid;
+  input wire [BEQ_LEVEL_W-1:0] y_level;
+  input wire [BEQ_ISI_W-1:0] y_isi;
+  input wire [BEQ_CODE_W-1:0] dac_code;
+  input wire thr_enable;
 
   // FIRST CYCLE
   // The datapath flops have no reset. Outputs are compared once the reset has
@@ -31,16 +43,16 @@ module e06_lanes (
 
   always @* if (first) assume (!rst_n);
 
-  wire [2*LANES-1:0] gold_dec, dec;
-  wire [  LANES-1:0] gold_err, err;
-  wire [  LANES-1:0] gold_esign, esign;
-  wire               gold_valid, valid;
-  wire [        3:0] gold_phase, phase;
-  wire [        1:0] gold_prior, prior;
-  wire [9*LANES/16-1:0] gold_sample_y, sample_y;
-  wire [        7:0] gold_level, level;
-  wire [        8:0] gold_isi, isi;
-  wire               gold_gate, gate;
+  wire [BEQ_DEC_W*LANES-1:0] gold_dec, dec;
+  wire [LANES-1:0] gold_err, err;
+  wire [LANES-1:0] gold_esign, esign;
+  wire gold_valid, valid;
+  wire [BEQ_PHASE_W-1:0] gold_phase, phase;
+  wire [BEQ_DEC_W-1:0] gold_prior, prior;
+  wire [BEQ_Y_W*SAMPLES-1:0] gold_sample_y, sample_y;
+  wire [BEQ_LEVEL_W-1:0] gold_level, level;
+  wire [BEQ_ISI_W-1:0] gold_isi, isi;
+  wire gold_gate, gate;
 
   beq_dfe_gold #(
       .LANES(LANES)
