@@ -205,11 +205,14 @@ edge, after the loads of that edge, every adapted coefficient of the new set
 (committed, taken from an adaptation boundary at that edge, or held) whose
 value lies outside the limits in force after the edge is clamped to them, the
 upper limit first and then the lower one, so the lower limit wins where the
-two cross. Its integrator takes the clamped value with a zero fraction, and
-its bit of LIMIT_FLAGS and IRQ_STATUS.LIMIT are set one edge later, as for
-an update. Updates
-clamp against the limits in force (see Adaptation), so every set in use lies
-within the limits in force when it became active.
+two cross. Its integrator takes the clamped value with a zero fraction. The
+integrator of every other adapted coefficient, masked or not, is clamped at
+that edge as an update clamps it (see Adaptation), because with U of 2 or
+more it can run ahead of its value. Either clamp sets the coefficient's bit
+of LIMIT_FLAGS and IRQ_STATUS.LIMIT one edge later, as for an update.
+Updates clamp against the limits in force, so every integrator lies within
+the limits in force after every edge, and every set in use lies within the
+limits in force when it became active.
 
 Registers and flags name a coefficient by its index ``c``: ``c = j + 2`` for
 the tap ``c(j)`` (0 to 10, 2 is the main tap), 11 for ``L`` and 12 for
@@ -394,14 +397,14 @@ post-cursor taps reach into the invalid word and are 0 already, and its
 terms of ``L`` and the pre-cursor taps are kept.
 
 *Held h1.* At the update edge ``u``, ``h1`` is held when its ADAPT_MASK bit
-(bit 12) is 1, or when the integer part of its integrator,
-``floor(I / 2^F)`` as it stands after edge ``u - 1``, equals its lower or
-its upper limit. The mask and the limits are those in force as seen by
-logic at edge ``u``, the same that mask and clamp the update of ``h1``, so a
-commit at edge ``u - 1`` that loads limits or clamps ``h1`` counts from the
-update at ``u``. ``h1`` at a limit is held even when its update points back
-inside, because the select then compares registers only and waits for no
-sum.
+(bit 12) is 1, or when the integer part of its integrator (see
+Integrators), ``floor(I / 2^F)`` as it stands after edge ``u - 1``, equals
+its lower or its upper limit in force. The mask bit and the limits are those
+seen by logic at edge ``u``, the same that mask and clamp the update of
+``h1``, so a commit at edge ``u - 1`` that loads limits or clamps ``h1``
+counts from the update at ``u``. ``h1`` at a limit is held even when its
+update points back inside, because the select then compares registers only
+and waits for no sum.
 
 The tap ``c(+1)`` regresses on the residual because ``x(k - 1)`` is nearly a
 multiple of ``a(k - 1)``. On ``x(k - 1)`` the pair ``c(+1)`` and ``h1`` can
@@ -445,13 +448,9 @@ counter then returns to 0, and otherwise adds one. At an adaptation boundary
 every adapted coefficient, masked or not, loads the floor of its integrator
 after the edge over ``2^F`` (``I'`` where updated, ``I`` where masked) into
 its active register, unless a commit or coefficient reset at that edge loads
-it. A masked integrator is not clamped, but the value that a masked
-coefficient loads is: above ``hi`` it becomes ``hi``, then below ``lo`` it
-becomes ``lo``, with the limits in force as seen by logic at the edge, and
-the clamp sets its flag as a clamp of an update does. The integrator keeps
-its value until the next unmasked update clamps it, so a commit that
-tightens the limits of a masked coefficient whose integrator ran ahead of
-its value (U of 2 or more) cannot load a value outside them.
+it. Updates and commits keep every integrator, masked or not, within the
+limits in force (see Coefficient set), so a boundary never loads a value
+outside them.
 
 *Gears.* A fast-set counter counts adaptation boundaries up to FAST_SETS.
 The update at edge ``u`` takes the gear that logic sees at edge ``u - 1``:

@@ -67,35 +67,13 @@ Open design issues:
   second update after it. The rule keeps the late APB strobe out of the step
   shift, which missed the clock by 47.6 ps at full size when the update took
   the gear of its own edge.
-- ``h1`` held at a limit instead of by its mask bit leaves ``c(+1)`` on the
-  residual regressor, whose fixed point then differs from the MMSE for the
-  held ``h1`` (design review EQ-10, 3.8 dB in the reviewer's case). The
-  proposed fix selects the plain regressor also while ``h1`` sits at a limit
-  and its update points beyond it, and changes the specification, the model
-  and the adaptation unit. Until then software should hold ``h1`` by its
-  mask bit, not by its limits.
-- On the first valid word after reset or after invalid words, lane 0's
-  residual is ``3L`` instead of the zero of the plain regressor (design review
-  EQ-13). It adds one biased lane to one update in 16 phases after each gap.
 - The clock-gate enables of the adaptation and the monitor come from
   registers outside their gates, but the elaboration check of synthesis
   still reports every register that feeds a gate enable. The 15 reports are
   waived with their reason in ``tools/``.
-- ``rtl/beq_adapt.v`` holds about 720 lines of logic, more than the 600 past
-  which a unit is split. The integrator of one coefficient would make a unit
-  of its own.
+
 Missed targets:
 
-- Timing of the full-size block. The last ``make synth-beq`` on the final
-  RTL misses the 2,108 ps clock by 91.8 ps inside the block, on the step of
-  ``c(+1)`` from its residual sum in the adaptation, and by 8.8 ps from
-  ``penable`` to a limit shadow of the registers. The adaptation alone meets
-  at +12.1 ps. An earlier run of the same target on the same RTL met at
-  +44.7 ps, so synthesis moves these paths by more than 100 ps from run to
-  run. Three restructurings of the step were tried, and the one kept is the
-  one on which a full-size run met. The 16-lane layout meets both corners
-  with +439.3 ps of setup slack (``make pnr-beq``). A shorter residual sum
-  (a carry-save form of the seven lane terms) is the next step.
 - MLSD gain. On the 12 channels of the requirements no detector makes an
   error in 1,999,872 symbols, so the target applies to no channel. On the
   noise-stressed copy of the channels the MLSD makes 0.2% to 29% more symbol

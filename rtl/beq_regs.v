@@ -26,7 +26,6 @@ module beq_regs #(
     fast_sets,
     gear_restart,
     mask,
-    mask_next,
     limit_lower,
     limit_upper,
     next_lower,
@@ -91,7 +90,6 @@ module beq_regs #(
   output wire [BEQ_FAST_W-1:0] fast_sets;
   output wire gear_restart;  // ADAPT_GEAR write at this edge
   output wire [NCOEF-1:0] mask;
-  output wire [NCOEF-1:0] mask_next;  // the mask after this edge
   output wire [COEFS_W-1:0] limit_lower;  // limits in force
   output wire [COEFS_W-1:0] limit_upper;
   output wire [COEFS_W-1:0] next_lower;  // limits in force after a commit at this edge
@@ -196,10 +194,11 @@ module beq_regs #(
   // commit that loads something. No write completes between the setup and
   // access phases, so the written flags cannot change in between.
   // Address, direction and data hold from the setup phase, so the decode, the
-  // error and the write and commit qualifiers are registered at every edge of
-  // a transfer that does not complete there. These flops have no reset so
-  // that a transfer held across a reset still completes in the first cycle
-  // out of it.
+  // error and the write and commit qualifiers are registered at every edge
+  // and read only in the cycle after a setup phase. They take no enable, so
+  // that PSEL and PENABLE stay out of their paths, and no reset, so that a
+  // transfer held across a reset still completes in the first cycle out of
+  // it.
   wire                 coef_written;
   wire [MAP_WORDS-1:0] word_hot_next;
   wire                 mapped_next;
@@ -223,13 +222,11 @@ module beq_regs #(
   reg                 coef_reset_q;
 
   always @(posedge clk) begin
-    if (psel && !(penable && pready)) begin
-      word_hot_q   <= word_hot_next;
-      error_q      <= error_next;
-      write_q      <= write_next;
-      commit_q     <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_GO] & coef_written;
-      coef_reset_q <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_RESET];
-    end
+    word_hot_q   <= word_hot_next;
+    error_q      <= error_next;
+    write_q      <= write_next;
+    commit_q     <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_GO] & coef_written;
+    coef_reset_q <= write_next & word_hot_next[A_COMMIT] & pwdata[BEQ_COMMIT_RESET];
   end
 
   // COMPLETION AHEAD OF THE ACCESS PHASE
@@ -397,31 +394,30 @@ module beq_regs #(
       .NTAPS(NTAPS),
       .NCOEF(NCOEF)
   ) u_coef (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .complete      (complete),
-      .write         (write_ok),
-      .pwdata        (pwdata),
-      .tap_hot       (word_hot_q[A_TAP0+:BEQ_MAX_TAPS]),
-      .level_hot     (word_hot_q[A_LEVEL]),
-      .h1_hot        (word_hot_q[A_H1]),
-      .mask_hot      (word_hot_q[A_ADAPT_MASK]),
-      .flags_hot     (word_hot_q[A_LIMIT_FLAGS]),
-      .limit_hot     (word_hot_q[A_LIMIT0+:BEQ_COEFS]),
-      .commit        (commit_q),
-      .coef_reset    (coef_reset_q),
-      .coef          (coef),
-      .clamp         (clamp),
-      .written       (coef_written),
-      .mask          (mask),
-      .mask_next     (mask_next),
-      .limit_lower   (limit_lower),
-      .limit_upper   (limit_upper),
-      .next_lower    (next_lower),
-      .next_upper    (next_upper),
-      .load          (load),
-      .load_value    (load_value),
-      .read_data     (coef_read_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .complete   (complete),
+      .write      (write_ok),
+      .pwdata     (pwdata),
+      .tap_hot    (word_hot_q[A_TAP0+:BEQ_MAX_TAPS]),
+      .level_hot  (word_hot_q[A_LEVEL]),
+      .h1_hot     (word_hot_q[A_H1]),
+      .mask_hot   (word_hot_q[A_ADAPT_MASK]),
+      .flags_hot  (word_hot_q[A_LIMIT_FLAGS]),
+      .limit_hot  (word_hot_q[A_LIMIT0+:BEQ_COEFS]),
+      .commit     (commit_q),
+      .coef_reset (coef_reset_q),
+      .coef       (coef),
+      .clamp      (clamp),
+      .written    (coef_written),
+      .mask       (mask),
+      .limit_lower(limit_lower),
+      .limit_upper(limit_upper),
+      .next_lower (next_lower),
+      .next_upper (next_upper),
+      .load       (load),
+      .load_value (load_value),
+      .read_data  (coef_read_data)
   );
 
   // READ MUX
