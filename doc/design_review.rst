@@ -306,8 +306,8 @@ and ``dv/unit/beq_units.list``.
    * - EQ-05
      - An add, a compare and a 4:1 select of 17-bit metrics take about 2.2 ns at the slow corner, over the 2,108 ps period, and two stages a step would miss the latency.
      - medium
-     - Branch terms a stage ahead and metrics as narrow as the model allows. One ACS stage was synthesized alone before the MLSD was written, with compare signs from a carry-save form, and met. At full size the clipped distances are registered and squared in the step, and the metrics are held modulo 4,096 with a plain compare, because the carry-save compare missed once the square moved into the step.
-     - synthesis of one ACS stage alone (+26.9 ps) and of the whole block (``make synth-beq``, MLSD +474.6 ps at 112 lanes)
+     - Branch terms a stage ahead and metrics as narrow as the model allows. One ACS stage was synthesized alone before the MLSD was written, with compare signs from a carry-save form, and met. At full size the clipped distances (8 bits in quarter y LSBs) are registered and squared in the step, and the metrics are held modulo 1,024 with a plain compare, because the carry-save compare missed once the square moved into the step.
+     - synthesis of one ACS stage alone (+26.9 ps, +324.0 ps with the 8-bit distance) and of the whole block (``make synth-beq``, MLSD +98.8 ps alone and +57.1 ps in the block at 112 lanes)
 
 The reference model later showed that the restated gain target still fails
 on the plan's channel set. The channels carry almost no ISI after the
