@@ -513,17 +513,17 @@ copies of the FFE, which a single simulation cannot do.
 ===========  =====================================  ==================  =================  ======  ========
 proof        property                               size                mode and depth     result  run time
 ===========  =====================================  ==================  =================  ======  ========
-output       the data port never repeats or loses   8 lanes, numbered   k-induction,       PASS    4 s
+output       the data port never repeats or loses   8 lanes, numbered   k-induction,       PASS    7 s
 select       a valid word, except the drops of a    words on both       k = 40
              switch to the DFE, and each drop       paths
              pulse counts exactly one dropped
              valid word
-DFE          the prefix-resolved decisions, the     16 lanes, free y,   4 slice tasks,     PASS    220 s
+DFE          the prefix-resolved decisions, the     16 lanes, free y,   4 slice tasks,     PASS    153 s
              previous decision of lane 0 and the    L, P, valid,        bmc depth 2;
              word's own L and P equal the serial    code and enable     word task,
              recursion across words and valid                           k-induction,
              gaps                                                       k = 4
-coefficient  every adapted coefficient lies         16 lanes,           k-induction,       PASS    74 s
+coefficient  every adapted coefficient lies         16 lanes,           k-induction,       PASS    97 s
 set          within its limits in force; the set    FFE_POST = 2,       k = 8 steps
              and the limits in force change only    registers and       (4 clock cycles),
              after a set boundary; a commit or      adaptation, free    smtbmc yices
@@ -535,16 +535,18 @@ set          within its limits in force; the set    FFE_POST = 2,       k = 8 st
              keeps its value, clamped; a
              coefficient reset loads the reset
              set
-FFE set      every output of a word (y of every     16 lanes,           bmc, depth 14,     PASS    64 s
+FFE set      every output of a word (y of every     16 lanes,           bmc, depth 14,     PASS    43 s
              lane, valid, L and P) comes from the   FFE_POST = 2, two   smtbmc bitwuzla
              set of its own edge                    copies, free
                                                     samples, sets
                                                     and resets
 ===========  =====================================  ==================  =================  ======  ========
 
-The run times are those of one run of each target with ``make -j 2`` on
-8 cores shared with other jobs. The results are on the RTL with 10-bit taps
-and ``L`` and ``P`` in quarter y LSBs.
+The run times are those of one ``make -j 2`` of the four targets on 8 cores
+shared with other jobs, each proof with its own ``sby -j 2``. The results
+are on the final RTL: 10-bit taps, ``L`` and ``P`` in quarter y LSBs, the
+adaptation split into its integrator, update, room and residual units, and
+every integrator clamped at a commit.
 
 What the coefficient proofs cover, and what they leave to simulation:
 
