@@ -311,9 +311,10 @@ E47   coef     beq_regs_coef.v:197         control  adapt_limits     killed
 
 The run ends with 34 rows killed, four proved equivalent and two waived.
 E30 was waived in that run and is now proved equivalent. Its proof was run
-with the rows of the MLSD unit alone (``dv/mutants/run.sh`` with the unit
-``mlsd``) on the MLSD with the quarter-LSB branch metric, which ended with
-six rows killed and E04 and E30 equivalent. The whole table has not been run since.
+with the rows of the MLSD and DFE units alone (``dv/mutants/run.sh`` with
+the units ``mlsd`` and ``dfe``) on the final RTL, with the quarter-LSB
+branch metric, which ended with twelve rows killed and E04, E06 and E30
+equivalent. The whole table has not been run since.
 
 - E24 stops the data valid of the build without the MLSD. Its test is a line
   of that build, because ``mode_switch`` runs the default build.
@@ -354,7 +355,7 @@ six rows killed and E04 and E30 equivalent. The whole table has not been run sin
   step, which the common offset leaves unchanged, so every decision is the
   same. That last step is read from the RTL, not proved. Each task is a
   bounded run of depth 3, which covers every input of a step because the
-  step has no feedback. On a loaded machine the tasks took 85 s and 127 s,
+  step has no feedback. On the final RTL the tasks took 49 s and 114 s,
   about half of it reading the 64 steps.
 
 The proofs run with SymbiYosys in the row's copy, where ``rtl/`` holds the
