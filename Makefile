@@ -142,7 +142,8 @@ elab-%:
 
 # FORMAL PROOFS
 # Every proof must end PASS. A proof in bmc mode counts only with a "# Bounded:"
-# line that gives the reason for its depth.
+# line that gives the reason for its depth. Each proof runs at most two engine
+# processes at a time.
 FORMAL_PROOFS  := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_TARGETS := $(addprefix formal-,$(basename $(notdir $(FORMAL_PROOFS))))
 
@@ -155,7 +156,7 @@ formal-%: dv/formal/%.sby
 	@if grep -q "^mode bmc" $< && ! grep -q "^# Bounded:" $<; then \
 	  echo "FAIL   $*: bounded run without a stated depth"; exit 1; fi; \
 	start=$$(date +%s); \
-	timeout 1200 sby -f $< --prefix $(BUILD)/formal/$* > $(BUILD)/formal/$*.log 2>&1; \
+	timeout 1200 sby -j 2 -f $< --prefix $(BUILD)/formal/$* > $(BUILD)/formal/$*.log 2>&1; \
 	rc=$$?; \
 	result=$$(grep -h "DONE (" $(BUILD)/formal/$*.log | sed "s/.*DONE (\([A-Z]*\).*/\1/" | sort -u | tr "\n" " "); \
 	printf "%-6s %-14s %4ds  %s\n" "$${result:-ERROR}" $* $$(( $$(date +%s) - start )) $(BUILD)/formal/$*.log; \

@@ -499,33 +499,74 @@ Bataan-EQ proofs
 ~~~~~~~~~~~~~~~~
 
 The Bataan-EQ proofs follow the same rules and run in the same ``make
-formal`` (targets ``formal-beq_out`` and ``formal-beq_dfe``). The same
-properties are written as concurrent assertions in two bound checkers,
-``beq_out_checker`` on ``beq_out`` and ``beq_dfe_checker`` on ``beq_dfe``,
-which the top-level testbench compiles through
-``dv/checkers/beq_unit_checkers.f``. The DFE checker also compares the error
-signs with the serial recursion.
+formal`` (targets ``formal-beq_out``, ``formal-beq_dfe``, ``formal-beq_coef``
+and ``formal-beq_set``). Each proof runs at most two engine processes at a
+time (``sby -j 2``) and is stopped after 1,200 s, which fails it. The same properties are written as concurrent assertions in
+bound checkers, which the top-level testbench compiles through
+``dv/checkers/beq_unit_checkers.f``: ``beq_out_checker`` on ``beq_out``,
+``beq_dfe_checker`` on ``beq_dfe``, ``beq_adapt_checker`` on ``beq_adapt`` and
+``beq_ffe_checker`` on ``beq_ffe``. The DFE checker also compares the error
+signs with the serial recursion. The FFE checker covers only the ``L`` and
+``P`` that leave with a word, because the proof for its ``y`` compares two
+copies of the FFE, which a single simulation cannot do.
 
 ===========  =====================================  ==================  =================  ======  ========
 proof        property                               size                mode and depth     result  run time
 ===========  =====================================  ==================  =================  ======  ========
-output       the data port never repeats or loses   8 lanes, numbered   k-induction,       PASS    4 s
+output       the data port never repeats or loses   8 lanes, numbered   k-induction,       PASS    7 s
 select       a valid word, except the drops of a    words on both       k = 40
              switch to the DFE, and each drop       paths
              pulse counts exactly one dropped
              valid word
-DFE          the prefix-resolved decisions, the     16 lanes, free y,   4 slice tasks,     PASS    220 s
+DFE          the prefix-resolved decisions, the     16 lanes, free y,   4 slice tasks,     PASS    153 s
              previous decision of lane 0 and the    L, P, valid,        bmc depth 2;
              word's own L and P equal the serial    code and enable     word task,
              recursion across words and valid                           k-induction,
              gaps                                                       k = 4
+coefficient  every adapted coefficient lies         16 lanes,           k-induction,       PASS    97 s
+set          within its limits in force; the set    FFE_POST = 2,       k = 8 steps
+             and the limits in force change only    registers and       (4 clock cycles),
+             after a set boundary; a commit or      adaptation, free    smtbmc yices
+             coefficient reset loads its            APB transfers,
+             coefficients with their load values    samples,
+             clamped to the limits after the        decisions, masks
+             edge, whatever an update does at       and resets
+             that edge; a coefficient not loaded
+             keeps its value, clamped; a
+             coefficient reset loads the reset
+             set
+FFE set      every output of a word (y of every     16 lanes,           bmc, depth 14,     PASS    43 s
+             lane, valid, L and P) comes from the   FFE_POST = 2, two   smtbmc bitwuzla
+             set of its own edge                    copies, free
+                                                    samples, sets
+                                                    and resets
 ===========  =====================================  ==================  =================  ======  ========
 
-The run times are those of one run of each proof on its own, the DFE proof
-with two of its five tasks at a time. The results are on the RTL with 10-bit taps and ``L`` and ``P`` in quarter y
-LSBs. Not yet proved formally: that every coefficient set in use lies within
-the limits in force for it, and that a set is never split across a word.
-The top-level checker and the adaptation tests cover both in simulation.
+The run times are those of one ``make -j 2`` of the four targets on 8 cores
+shared with other jobs, each proof with its own ``sby -j 2``. The results
+are on the final RTL: 10-bit taps, ``L`` and ``P`` in quarter y LSBs, the
+adaptation split into its integrator, update, room and residual units, and
+every integrator clamped at a commit.
+
+What the coefficient proofs cover, and what they leave to simulation:
+
+- Proved: the limits property of design review EQ-08 for every set that
+  the registers and the adaptation form, masked coefficients included; that
+  the active set and the limits in force change only after an adaptation
+  boundary, a commit or a coefficient reset (reported by the ``boundary``
+  and ``restart`` outputs one edge later); that a commit wins over an
+  update of the same coefficient at its edge, and a coefficient reset over
+  a commit; that the FFE computes every lane of a word, and the ``L`` and
+  ``P`` that travel with it, from the set of the word's own edge. The DFE
+  proof already shows that the DFE slices every word with its own ``L`` and
+  ``P``.
+- Not proved: that every MLSD window of a word uses its own ``L`` and ``P``
+  (the targets travel with the word through ``target_q``), which the MLSD
+  unit test and the agreement tests check against the model; that the
+  adaptation's regressors take the ``L`` of their own word; and any size
+  above 16 lanes and FFE_POST = 2. Every unit holds one set register for
+  all lanes of a word, so the lane count does not enter the set handling,
+  but the larger sizes were not run.
 
 Notes on the harnesses:
 
@@ -549,7 +590,34 @@ Notes on the harnesses:
   reach every value. The word task then walks the DFE's own maps lane by lane
   from the last decision of the last valid word and proves the prefix and the
   outputs by induction.
-- Both proofs read names inside the units: the slice maps, the registered
-  prefix level, the prefix and the previous decision of the DFE, and the mode
-  and switch registers of the output select. A renamed register must be
-  renamed there too.
+- Coefficient set. The harness joins the registers (``beq_regs`` with
+  ``beq_regs_coef``) and the adaptation as the top level does, and states
+  every property on the ports of the adaptation: the set, the limits in
+  force, the loads and their values, and the ``boundary`` and ``restart``
+  events. APB transfers follow APB3: a setup phase is followed by an access
+  phase with the same address, direction and data, and PENABLE is high only
+  in an access phase. Everything else is free, including a reset at any
+  step. The proof runs with both clock edges (``multiclock on``), because the
+  adaptation's registers run on the clock of its gate, and a clock module
+  read as formal Verilog toggles the clock at every step. The induction is
+  helped by internal invariants: the pending-transfer flop of the registers
+  equals the harness's own, a limit shadow that is not written equals its
+  limit in force, an integrator's override holds its whole part, and the
+  whole part of every integrator lies in its coefficient's format and
+  within the limits in force, which a masked boundary loads unclamped. The
+  RTL before every integrator was clamped at a commit failed this proof: a
+  commit that tightened the limits while an integrator had moved since the
+  last boundary, followed by the coefficient's mask bit and a boundary,
+  left the set outside its limits.
+- FFE set. Two copies of the FFE take the same samples. The second copy
+  takes the first copy's set at the edge of one marked word and any other
+  set at every other edge, and the outputs of the marked word must be equal.
+  Every flop of the FFE loads at every edge, so its state after six edges
+  follows from the inputs alone, and the word of edge 7, with free inputs
+  and resets before it, stands for every word. Its outputs are seen at
+  step 13, so depth 14 is complete.
+- The proofs read names inside the units: the slice maps, the registered
+  prefix level, the prefix and the previous decision of the DFE, the mode
+  and switch registers of the output select, and for the coefficient set the
+  pending-transfer flop, the limit shadows, the written flags and limits in
+  force of the registers and the integrator units of the adaptation. A renamed register must be renamed there too.
