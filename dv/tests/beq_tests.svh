@@ -363,6 +363,14 @@ task automatic test_adapt_named(input string name);
       if (first == 0) problem = "the first valid word is no adaptation word";
       else if (after_gap == 0) problem = "no adaptation word at phase 0 right after invalid words";
     end
+    "adapt_masked_limit": begin
+      int limit_edge = case_first_limit_write();
+      int commit_edge = case_access_after(BEQ_REG_COMMIT, 1'b1, limit_edge);
+      logic [31:0] mask = case_register_at(BEQ_REG_ADAPT_MASK, 32'h0, commit_edge + 1);
+      if (limit_edge < 0 || commit_edge < 0) problem = "no LIMIT write loaded by a commit";
+      else if ((mask & adapted_bits()) == 0) problem = "no adapted coefficient masked at the commit";
+      else if (case_access_after(BEQ_REG_LIMIT_FLAGS, 1'b0, commit_edge) < 0) problem = "LIMIT_FLAGS not read after the commit";
+    end
     default: problem = "no such adaptation test";
   endcase
   if (problem != "") fail_now($sformatf("case %s: %s", case_name, problem));
