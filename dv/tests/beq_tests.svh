@@ -64,6 +64,7 @@ endfunction
 localparam int MAIN_RESET = 256;
 localparam logic [31:0] GEAR_RESET = 32'h1800_00A6;  // MU_FAST 6, MU_SLOW 10, FAST_SETS 6144
 localparam int LEVEL_RESET = 128;
+localparam logic [31:0] ID_VALUE = 32'h4245_5103;  // "BEQ", version 0.3
 
 function automatic int tap_reset(int t);
   return (t == BEQ_FFE_PRE) ? MAIN_RESET : 0;
@@ -78,7 +79,7 @@ function automatic logic [31:0] adapted_bits();
 endfunction
 
 task automatic expect_reset_registers();
-  u_apb.expect_read(BEQ_REG_ID, 32'h4245_5103);
+  u_apb.expect_read(BEQ_REG_ID, ID_VALUE);
   u_apb.expect_read(BEQ_REG_BUILD, 32'(LANES) | (32'(FFE_POST) << 8) | (32'(MLSD != 0) << 12) | (32'(TAPS) << 16));
   u_apb.expect_read(BEQ_REG_CTRL, 32'h1);
   u_apb.expect_read(BEQ_REG_MODE, {31'd0, MODE_RESET});
@@ -842,7 +843,7 @@ task automatic test_reset_access();
   reset_release();
   first = edge_count + 2;
   u_apb.transfer(1'b0, BEQ_REG_ID, 32'h0, data, error);
-  check(u_apb.done_edge == first && data == BEQ_ID_VALUE && !error,
+  check(u_apb.done_edge == first && data == ID_VALUE && !error,
         $sformatf("first read after reset: edge %0d (expected %0d), data 0x%08h, PSLVERR %0d", u_apb.done_edge, first,
                   data, error));
 
@@ -868,7 +869,7 @@ task automatic test_reset_access();
       first = edge_count + 2;
     end
   join
-  check(u_apb.done_edge == first && data == BEQ_ID_VALUE && !error,
+  check(u_apb.done_edge == first && data == ID_VALUE && !error,
         $sformatf("read held over a reset: completed at edge %0d (expected %0d), data 0x%08h, PSLVERR %0d",
                   u_apb.done_edge, first, data, error));
 

@@ -341,7 +341,7 @@ task automatic ctrl_test_build_report();
   logic [31:0] expected_build = 32'(LANES) | (32'(FFE_POST) << 8) | (32'(MLSD != 0) << 12) | (32'(FFE_POST + 3) << 16);
   logic [31:0] build;
   bit          error;
-  u_apb.expect_read(BEQ_REG_ID, 32'h4245_5103);
+  u_apb.expect_read(BEQ_REG_ID, ID_VALUE);
   reg_read(BEQ_REG_BUILD, build);
   check(build == expected_build, $sformatf("BUILD 0x%08h, expected 0x%08h", build, expected_build));
   $display("build: LANES %0d, MLSD %0d, FFE_POST %0d, BUILD reads 0x%08h", LANES, MLSD, FFE_POST, build);
@@ -362,7 +362,7 @@ task automatic ctrl_test_build_report();
     u_apb.expect_read(BEQ_REG_MODE, 32'h1);
     settle_mode();
   end
-  u_apb.expect_read(BEQ_REG_ID, 32'h4245_5103);
+  u_apb.expect_read(BEQ_REG_ID, ID_VALUE);
   u_apb.expect_read(BEQ_REG_BUILD, expected_build);
 endtask
 
