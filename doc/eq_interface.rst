@@ -631,8 +631,8 @@ value where the write has a 0.
 ======  ============  ====  ====================================================
 offset  name          type  fields (reset value)
 ======  ============  ====  ====================================================
-0x000   ID            RO    0x42455103: [31:8] "BEQ", [7:4] major version (0),
-                            [3:0] minor version (3)
+0x000   ID            RO    0x42455110: [31:8] "BEQ", [7:4] major version (1),
+                            [3:0] minor version (0)
 0x004   BUILD         RO    [7:0] LANES, [11:8] FFE_POST, [12] MLSD built,
                             [19:16] FFE taps (FFE_POST + 3)
 0x008   CTRL          RW    [0] THR_EN (1)

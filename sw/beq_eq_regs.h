@@ -44,7 +44,7 @@
 #define BEQ_FIELD_SET(name, val)  (((uint32_t)(val) & name##_MASK) << name##_SHIFT)
 
 /* ID */
-#define BEQ_ID_VALUE              0x42455103u   /* "BEQ", version 0.3 */
+#define BEQ_ID_VALUE              0x42455110u   /* "BEQ", version 1.0 */
 
 /* BUILD */
 #define BEQ_BUILD_LANES_SHIFT     0

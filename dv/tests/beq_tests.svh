@@ -64,7 +64,7 @@ endfunction
 localparam int MAIN_RESET = 256;
 localparam logic [31:0] GEAR_RESET = 32'h1800_00A6;  // MU_FAST 6, MU_SLOW 10, FAST_SETS 6144
 localparam int LEVEL_RESET = 128;
-localparam logic [31:0] ID_VALUE = 32'h4245_5103;  // "BEQ", version 0.3
+localparam logic [31:0] ID_VALUE = 32'h4245_5110;  // "BEQ", version 1.0
 
 function automatic int tap_reset(int t);
   return (t == BEQ_FFE_PRE) ? MAIN_RESET : 0;

@@ -28,7 +28,7 @@ localparam [11:0] BEQ_REG_MSE_THR     = 12'h088;
 localparam [11:0] BEQ_REG_MON_STATUS  = 12'h08C;
 localparam [11:0] BEQ_REG_LIMIT0      = 12'h0C0;      // one word per coefficient index, 0x0C0 to 0x0F0
 
-localparam [31:0] BEQ_ID_VALUE        = 32'h42455103;  // "BEQ", version 0.3
+localparam [31:0] BEQ_ID_VALUE        = 32'h42455110;  // "BEQ", version 1.0
 
 // CTRL
 localparam integer BEQ_CTRL_THR_EN    = 0;
