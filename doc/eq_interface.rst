@@ -205,11 +205,14 @@ edge, after the loads of that edge, every adapted coefficient of the new set
 (committed, taken from an adaptation boundary at that edge, or held) whose
 value lies outside the limits in force after the edge is clamped to them, the
 upper limit first and then the lower one, so the lower limit wins where the
-two cross. Its integrator takes the clamped value with a zero fraction, and
-its bit of LIMIT_FLAGS and IRQ_STATUS.LIMIT are set one edge later, as for
-an update. Updates
-clamp against the limits in force (see Adaptation), so every set in use lies
-within the limits in force when it became active.
+two cross. Its integrator takes the clamped value with a zero fraction. The
+integrator of every other adapted coefficient, masked or not, is clamped at
+that edge as an update clamps it (see Adaptation), because with U of 2 or
+more it can run ahead of its value. Either clamp sets the coefficient's bit
+of LIMIT_FLAGS and IRQ_STATUS.LIMIT one edge later, as for an update.
+Updates clamp against the limits in force, so every integrator lies within
+the limits in force after every edge, and every set in use lies within the
+limits in force when it became active.
 
 Registers and flags name a coefficient by its index ``c``: ``c = j + 2`` for
 the tap ``c(j)`` (0 to 10, 2 is the main tap), 11 for ``L`` and 12 for
@@ -273,14 +276,16 @@ y values of those symbols from the previous, the same and the next word,
 valid or not, and the target ``L`` and ``P`` of word ``w`` alone.
 
 At window step ``s`` (``s = 0`` to 31, symbol ``k0 + s``) the branch metric
-of the transition from state ``p`` to state ``q`` is
+of the transition from state ``p`` to state ``q`` is formed from the
+difference
 
-``e = y(k0 + s) - T(2q - 3, 2p - 3)``
+``e4 = 4·y(k0 + s) - t(2q - 3, 2p - 3)``
 
-where ``T(a, b) = (L·a + P·b + 2) >>> 2`` is the target rounded to whole y
-LSBs, half up.
+between the sample and the target, in quarters of a y LSB like the DFE's
+error (14 bits signed hold it). Its magnitude is clipped at 252
+(63 y LSBs) and
 
-``bm = (min(|e|, 63)^2) >> 4``
+``bm = (min(|e4|, 252)^2) >> 8``
 
 which is 0 to 248 (8 bits). Every state metric starts at 0 before step 0.
 At each step, the new metric of state ``q`` is the minimum over ``p`` of the
@@ -301,12 +306,14 @@ record and the final state of smallest metric, ties going to the smallest
 state.
 
 The saturation and the dropped bits were chosen with the reference model on
-the 12 channels and a noise-stressed copy of them. Saturating ``|e|`` below
-the level spacing ``2L`` (at 31 or 47) raised the MLSD errors by 5% to a
-factor of five, while dropping up to 4 LSBs of the square changed the total
+the 12 channels and a noise-stressed copy of them. Saturating the difference
+below the level spacing (at 31 or 47 y LSBs) raised the MLSD errors by 5% to
+a factor of five, while dropping up to 4 LSBs of the square changed the total
 by less than 0.1%. The plan's block, warm-up and depth (16, 8 and 8) were
 kept, because the sliding-block decisions equalled those of the whole-record
-Viterbi on every record.
+Viterbi on every record. The targets are not rounded to whole y LSBs,
+because on the noise-stressed records the rounding changed the MLSD error
+counts and which records meet the gain target.
 
 Modes
 -----
@@ -373,13 +380,31 @@ The update sum of each adapted coefficient over the sampled lanes of the
 word is
 
 - tap ``c(j)``, ``j ≠ 0`` and ``j ≠ 1``: ``u = sum of -se·x(k - j)``
-- tap ``c(+1)``: ``u = sum of -se·r`` while the ADAPT_MASK bit of ``h1``
-  (bit 12) is 0, and ``u = sum of -se·x(k - 1)`` while it is 1
+- tap ``c(+1)``: ``u = sum of -se·r``, or ``u = sum of -se·x(k - 1)``
+  while ``h1`` is held (below)
 - ``L``: ``u = sum of se·a0``
 - ``h1``: ``u = sum of se·a1``
 
 so ``|u| <= 64·LANES/16`` for a tap, ``|u| <= 3581·LANES/16`` for ``c(+1)``
 (16 bits at 112 lanes) and ``|u| <= 3·LANES/16`` for ``L`` and ``h1``.
+
+On the first valid word after reset and on the first valid word after one
+or more invalid words, lane 0 adds 0 to the sums of ``c(+1)`` (both forms)
+and ``h1`` when it is a sampled lane. Its ``x(k - 1)`` is a zero sample
+while ``a1`` is the held decision, so its residual would be ``-L·a1`` (up to
+``3L``) and would bias ``c(+1)`` after every gap. Its terms of the other
+post-cursor taps reach into the invalid word and are 0 already, and its
+terms of ``L`` and the pre-cursor taps are kept.
+
+*Held h1.* At the update edge ``u``, ``h1`` is held when its ADAPT_MASK bit
+(bit 12) is 1, or when the integer part of its integrator (see
+Integrators), ``floor(I / 2^F)`` as it stands after edge ``u - 1``, equals
+its lower or its upper limit in force. The mask bit and the limits are those
+seen by logic at edge ``u``, the same that mask and clamp the update of
+``h1``, so a commit at edge ``u - 1`` that loads limits or clamps ``h1``
+counts from the update at ``u``. ``h1`` at a limit is held even when its
+update points back inside, because the select then compares registers only
+and waits for no sum.
 
 The tap ``c(+1)`` regresses on the residual because ``x(k - 1)`` is nearly a
 multiple of ``a(k - 1)``. On ``x(k - 1)`` the pair ``c(+1)`` and ``h1`` can
@@ -387,9 +412,14 @@ only move together along one direction whose gradient is the small noise
 correlation of neighbouring samples, and on the 12 channels that direction
 did not converge within 2^20 symbols. The residual leaves the fixed point
 unchanged, because ``h1`` already drives the correlation of ``se`` with
-``a1`` to zero. While ``h1`` is held that no longer holds, and ``c(+1)`` on
-the residual would not take the post-cursor that the held ``h1`` leaves, so
-it falls back to ``x(k - 1)``.
+``a1`` to zero. While ``h1`` is held, by its mask or by a limit, that no
+longer holds, and ``c(+1)`` on the residual would not take the post-cursor
+that the held ``h1`` leaves, so it falls back to ``x(k - 1)``. On a pulse
+of [1, 0.75, 0.25, 0.08] with ``h1`` held at an upper limit of 0.5,
+``c(+1)`` on the residual ended at -54 instead of the -61 of a masked
+``h1``, 0.19 dB worse, and with ``h1`` held at a lower limit of 0.78 it ran
+to its own limit of -512, 14 dB worse. With the select above both runs end
+where the masked runs do (``make adapt-study``).
 
 *Integrators.* Every adapted coefficient has an integrator ``I`` with
 ``F = 20`` fraction bits below the coefficient's LSB; the coefficient it
@@ -407,8 +437,7 @@ the coefficient's limits ``lo`` and ``hi`` (its LIMIT register): above
 ``lo·2^F``, so the lower limit wins where the two cross. A clamp sets the
 coefficient's bit of LIMIT_FLAGS, except where a commit or coefficient
 reset at that edge discards the update. Masked coefficients keep ``I``. The
-mask (also where it selects the sum of ``c(+1)``), the limits in force and U
-are those seen by logic at the update edge.
+mask, the limits in force and U are those seen by logic at the update edge.
 A commit or coefficient reset at the same edge clamps the new set to the
 limits it loads (see Coefficient set).
 
@@ -419,8 +448,9 @@ counter then returns to 0, and otherwise adds one. At an adaptation boundary
 every adapted coefficient, masked or not, loads the floor of its integrator
 after the edge over ``2^F`` (``I'`` where updated, ``I`` where masked) into
 its active register, unless a commit or coefficient reset at that edge loads
-it. A masked integrator is not clamped, so limits written while a
-coefficient is masked apply from its next unmasked update.
+it. Updates and commits keep every integrator, masked or not, within the
+limits in force (see Coefficient set), so a boundary never loads a value
+outside them.
 
 *Gears.* A fast-set counter counts adaptation boundaries up to FAST_SETS.
 The update at edge ``u`` takes the gear that logic sees at edge ``u - 1``:

@@ -5,9 +5,7 @@ module beq_regs_coef #(
 ) (
     clk,
     rst_n,
-    access,
     complete,
-    complete_write,
     write,
     pwdata,
     tap_hot,
@@ -22,7 +20,6 @@ module beq_regs_coef #(
     clamp,
     written,
     mask,
-    mask_next,
     limit_lower,
     limit_upper,
     next_lower,
@@ -44,11 +41,9 @@ module beq_regs_coef #(
   input wire clk;
   input wire rst_n;
 
-  // APB access, decoded in beq_regs
-  input wire access;
-  input wire complete;  // the access phase of a pending transfer, from flops
-  input wire complete_write;  // the same for a write that is not refused
-  input wire write;
+  // APB access, decoded in beq_regs from flops
+  input wire complete;  // the access phase of a pending transfer
+  input wire write;  // the same for a write that is not refused
   input wire [DATA_W-1:0] pwdata;
   input wire [BEQ_MAX_TAPS-1:0] tap_hot;  // TAP0 to TAP10 words
   input wire level_hot;
@@ -66,7 +61,6 @@ module beq_regs_coef #(
   input wire [NCOEF-1:0] clamp;
   output wire written;  // a coefficient or limit written since the last commit
   output wire [NCOEF-1:0] mask;
-  output wire [NCOEF-1:0] mask_next;  // the mask after this edge
   output wire [COEFS_W-1:0] limit_lower;  // limits in force
   output wire [COEFS_W-1:0] limit_upper;
   output wire [COEFS_W-1:0] next_lower;  // limits in force after a commit now
@@ -89,7 +83,7 @@ module beq_regs_coef #(
 
   wire [DATA_W*NCOEF-1:0] read_parts;
   wire [       NCOEF-1:0] written_each;
-  wire                    set_edge = access & (commit | coef_reset);
+  wire                    set_edge = complete & (commit | coef_reset);
 
   // PER COEFFICIENT
   // RTL index c holds the taps first, then L and h1. Register bits and words
@@ -125,13 +119,13 @@ module beq_regs_coef #(
         if (!rst_n) begin
           shadow_q  <= RESET_VALUE;
           written_q <= 1'b0;
-        end else if (access && coef_reset) begin
+        end else if (complete && coef_reset) begin
           shadow_q  <= RESET_VALUE;
           written_q <= 1'b0;
         end else if (write && coef_hot) begin
           shadow_q  <= pwdata[WIDTH-1:0];
           written_q <= 1'b1;
-        end else if (access && commit) begin
+        end else if (complete && commit) begin
           written_q <= 1'b0;
         end
       end
@@ -153,7 +147,6 @@ module beq_regs_coef #(
 
         assign written_each[c] = written_q;
         assign mask[c] = 1'b0;
-        assign mask_next[c] = 1'b0;
         assign limit_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {BEQ_COEF_W{1'b0}};
         assign limit_upper[c*BEQ_COEF_W+:BEQ_COEF_W] = {BEQ_COEF_W{1'b0}};
         assign next_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {BEQ_COEF_W{1'b0}};
@@ -212,7 +205,6 @@ module beq_regs_coef #(
 
         assign written_each[c] = written_q | limit_written_q;
         assign mask[c] = mask_q;
-        assign mask_next[c] = (complete_write & mask_hot) ? pwdata[BIT] : mask_q;
         assign limit_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {{(BEQ_COEF_W - WIDTH) {SIGNED && lower_q[WIDTH-1]}}, lower_q};
         assign limit_upper[c*BEQ_COEF_W+:BEQ_COEF_W] = {{(BEQ_COEF_W - WIDTH) {SIGNED && upper_q[WIDTH-1]}}, upper_q};
         assign next_lower[c*BEQ_COEF_W+:BEQ_COEF_W] = {
