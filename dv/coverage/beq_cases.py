@@ -104,6 +104,12 @@ def specs(lanes):
         f"adapt_l{lanes}": lambda: adapt_cases.build_adapt_case(gen_cases.channel_words, short, f"adapt_l{lanes}",
                                                                lanes, post, 16 * 2000 // lanes),
     }
+    quarter = chan_set[gen_cases.QUARTER_CHANNEL]
+    out[f"mlsd_quarter_l{lanes}_agree"] = lambda: gen_cases.channel_case(
+        quarter.stressed(), f"mlsd_quarter_l{lanes}_agree", gen_cases.solution(quarter, post, "stress_mmse"),
+        7 * words // 2, lanes)
+    out[f"adapt_gap_lane0_l{lanes}"] = lambda: adapt_cases.gap_lane0_case(
+        gen_cases.channel_words, chan_set[adapt_cases.SCENARIO_CHANNEL], f"adapt_gap_lane0_l{lanes}", lanes)
     for index in ADAPT_CHANNELS:
         chan = chan_set[index]
         for mode, label in ((1, "mlsd"), (0, "dfe")):
