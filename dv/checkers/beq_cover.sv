@@ -91,11 +91,14 @@ module beq_cover #(
 
   int limit_slot;
   bit limit_below_live;
+  bit h1_at_limit;
 
   always_comb begin
     limit_slot = slot_of(int'(offset - BEQ_REG_LIMIT0) / 4);
     limit_below_live = write_limit && limit_slot >= 0 &&
         upper_field(pwdata, limit_slot) < slot_value(coef, limit_slot);
+    h1_at_limit = slot_value(coef, NTAPS + 1) == slot_value(limit_upper, NTAPS + 1) ||
+        slot_value(coef, NTAPS + 1) == slot_value(limit_lower, NTAPS + 1);
   end
 
   // HISTORY
@@ -152,6 +155,7 @@ module beq_cover #(
   c_gap_dfe : cover property (@(posedge rx_clk) gap_end && !mode_in_use && !switch_busy);
   c_gap_mlsd : cover property (@(posedge rx_clk) gap_end && mode_in_use && !switch_busy);
   c_gap_in_switch : cover property (@(posedge rx_clk) gap_end && switch_busy);
+  c_gap_adapting : cover property (@(posedge rx_clk) gap_end && adapting);
 
   // COMMITS
 
@@ -164,6 +168,7 @@ module beq_cover #(
   // LIMITS
 
   c_limit_below_live : cover property (@(posedge rx_clk) rst_n && limit_below_live);
+  c_h1_held_by_limit : cover property (@(posedge rx_clk) rst_n && update && !mask[NTAPS+1] && h1_at_limit);
 
   // One bin for each side of each adapted coefficient of the default build,
   // numbered 2c + 1 at the upper limit and 2c at the lower one, c being the
