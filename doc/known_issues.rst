@@ -152,16 +152,12 @@ Missed targets:
 
 Checks not yet run:
 
-- Two of the four Bataan-EQ properties are proved (output select and DFE).
-  That every coefficient set in use lies within the limits in force for it
-  (EQ-08), and that a set is never split across a word in the FFE and the
-  MLSD or between a commit and an update, are checked by the bound checker
-  in every top-level test but not proved formally. The DFE proof leaves out
-  the error signs and error bits, whose induction did not finish in 15
-  minutes; the DFE checker compares the error signs in simulation.
-- Mutant E30 of the Bataan-EQ table stays waived: its proof of one ACS step
-  under a common metric offset did not finish, and no test can catch it
-  because the decisions do not change.
+- The Bataan-EQ coefficient proofs run at 16 lanes and FFE_POST = 2. That
+  every MLSD window of a word uses the word's own ``L`` and ``P`` is not
+  proved and is checked by the MLSD unit test and the agreement tests. The
+  DFE proof leaves out the error signs and error bits, whose induction did
+  not finish in 15 minutes; the DFE checker compares the error signs in
+  simulation.
 - Coverage of Bataan-EQ is measured with the top-level bench at 32 lanes
   (16 in the 16-lane build), not at the full 112 lanes, whose bench Verilator
   cannot build within a CI job. The unit benches are not part of the coverage
