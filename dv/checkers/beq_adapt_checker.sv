@@ -69,23 +69,30 @@ module beq_adapt_checker #(
     wire [BEQ_COEF_W-1:0] lower = limit_lower[index*BEQ_COEF_W+:BEQ_COEF_W];
     wire [BEQ_COEF_W-1:0] upper = limit_upper[index*BEQ_COEF_W+:BEQ_COEF_W];
     wire [BEQ_COEF_W-1:0] loaded = load_value[index*BEQ_COEF_W+:BEQ_COEF_W];
+    logic [BEQ_COEF_W-1:0] loaded_q;
+    logic [BEQ_COEF_W-1:0] value_q;
+
+    always @(posedge clk) begin
+      loaded_q <= loaded;
+      value_q  <= value;
+    end
 
     assert property (@(posedge clk) disable iff (!rst_n) coef_reset |-> load[index] && loaded == RESET_VALUE)
     else $error("beq_adapt: coefficient reset does not load the reset value of coefficient %0d", index);
 
     if (index == MAIN) begin : g_main
-      assert property (@(posedge clk) disable iff (!rst_n) load[index] |=> value == $past(loaded))
+      assert property (@(posedge clk) disable iff (!rst_n) load[index] |=> value == loaded_q)
       else $error("beq_adapt: main tap not loaded with its commit");
     end else begin : g_adapted
       assert property (@(posedge clk) disable iff (!rst_n) value == clamped(value, lower, upper, SIGNED))
       else $error("beq_adapt: coefficient %0d outside its limits in force", index);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          load[index] |=> value == clamped($past(loaded), lower, upper, SIGNED))
+          load[index] |=> value == clamped(loaded_q, lower, upper, SIGNED))
       else $error("beq_adapt: coefficient %0d not loaded with its commit, clamped", index);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          commit && !load[index] |=> boundary || value == clamped($past(value), lower, upper, SIGNED))
+          commit && !load[index] |=> boundary || value == clamped(value_q, lower, upper, SIGNED))
       else $error("beq_adapt: coefficient %0d not held and clamped at a commit", index);
     end
   end
