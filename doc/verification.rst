@@ -204,9 +204,12 @@ beq-coverage-cases``, ``dv/coverage/beq_cases.py``). They are the cases of the
 set change, the adaptation cases of three channels in both modes, the
 adaptation scenarios (freeze, commit, limits, cold start, mode switch, gap,
 monitor, gears, coefficient reset, a limit written below the live value, a
-commit beyond the limits and the same at updates that are no boundaries) and
-the ``FFE_POST`` cases, each built by the
-model's own case builders with 32 lanes in place of 112.
+commit beyond the limits and the same at updates that are no boundaries),
+the quarter-LSB MLSD record, the lane-0 gap case and the ``FFE_POST``
+cases, each built by the model's own case builders with 32 lanes in place of
+112. The cases that hold ``h1`` at a written limit (``adapt_h1_limit``) and
+clamp masked integrators at a commit (``adapt_masked_limit``) are built by
+the model at 112 lanes only, so the coverage runs do not include them.
 
 Three things differ from the simulator runs:
 
@@ -224,7 +227,7 @@ Three things differ from the simulator runs:
 Runs
 ~~~~
 
-``dv/coverage/beq_coverage.list`` holds 147 runs: the 16-lane runs of
+``dv/coverage/beq_coverage.list`` holds 151 runs: the 16-lane runs of
 the test list as they stand, and in the other builds the directed tests of
 the test list on the cases of the coverage lane count. The channel agreement
 runs are reduced to one channel and the adaptation runs to three, because
@@ -236,46 +239,47 @@ their parameters.
 Results
 ~~~~~~~
 
-Measured by ``make coverage-beq`` on the final RTL (10-bit taps, quarter-LSB
-``L``, limits loaded at the commit and the residual step of c(+1)), all 147
-runs passing:
+Measured by ``make coverage-beq`` on the final RTL (adaptation split into
+its integrator, update, limit-room and residual units, MLSD branch distance
+in quarter y LSBs, the commit clamp of every integrator), all 151 runs
+passing:
 
 =========  ====  ==========================  ========================
 build      runs  lines                       branches
 =========  ====  ==========================  ========================
-default    49    721 of 721 (100.0%)         228 of 230 (99.1%)
-no_mlsd    29    626 of 633 (98.9%)          210 of 214 (98.1%)
-lanes16    51    721 of 721 (100.0%)         228 of 230 (99.1%)
-post2      9     712 of 721 (98.8%)          216 of 230 (93.9%)
-post8      9     712 of 721 (98.8%)          216 of 230 (93.9%)
+default    51    746 of 751 (99.3%)          232 of 234 (99.1%)
+no_mlsd    29    644 of 666 (96.7%)          214 of 218 (98.2%)
+lanes16    53    736 of 751 (98.0%)          232 of 234 (99.1%)
+post2      9     726 of 751 (96.7%)          224 of 234 (95.7%)
+post8      9     726 of 751 (96.7%)          224 of 234 (95.7%)
 =========  ====  ==========================  ========================
 
-All 56 cover points were hit. Three functions are excluded, each called
-only for localparams (``reset_value`` and ``entry_of`` of the adaptation,
-``line_length`` of the MLSD). Every build misses the same branch of the
-adaptation: a commit that loads new limits, but no new value, for a
-coefficient whose held value lies outside them, at an update of that
-coefficient that is no boundary (``early_commit`` at an update with ``U``
-above 1). The commits beyond the limits at such updates write the value too,
-which takes the load branch instead, so no case reaches it yet. The build without the MLSD also misses the
-disagreement count of the monitor, which only MLSD words reach, and the
-DROP_COUNT increment, because words are dropped only at a switch away from
-the MLSD. The ``FFE_POST`` builds run nine tests each and miss the threshold
-and DROP_COUNT writes, the spaced monitor windows and parts of the residual
-step of c(+1), which the default build reaches with the same code.
+All 58 cover points were hit. Six functions are excluded, each called only
+for localparams or declared widths (``reset_value`` and ``entry_of`` of the
+adaptation, ``operands_at``, ``depth_of`` and ``base_of`` of the residual
+sum, ``line_length`` of the MLSD). Every build misses the same line and two
+branches of the adaptation's update unit: a commit at an update edge, no
+boundary, that must clamp the loaded, held or active value of the updated
+coefficient to the new limits (``early_commit`` at an update, with ``U``
+above 1). No case of the coverage list reaches it, although
+``adapt_commit_beyond_update`` commits at such updates. The 16-lane build
+and the build without the MLSD also miss the clamp of an update to a limit
+already in force, which the default build reaches with the same code. The
+build without the MLSD misses the disagreement count of the monitor, which
+only MLSD words reach, and the DROP_COUNT increment, because words are
+dropped only at a switch away from the MLSD. The ``FFE_POST`` builds run
+nine tests each and miss the threshold and DROP_COUNT writes, the spaced
+monitor windows and the update clamps, which the default build reaches with
+the same code.
 
 Run time
 ~~~~~~~~
 
-CI runs the five builds and 147 runs as jobs of its one pool. A run takes 0
-to 6 s, 379 s in all with three jobs. In one ``make coverage-beq`` with three
-jobs of one C++ job each, on the 8-core machine shared with other work, the
-builds took 294 s (no_mlsd), 351 s (lanes16), 450 s (default), 464 s (post2)
-and 450 s (post8), and the whole target 13.7 minutes. That run was on the
-RTL before the residual step of c(+1). On the final RTL, with the machine
-more loaded (load average about 30), each build took 3 to 7 minutes with one
-C++ job. The
-model writes the 32-lane cases in about 25 s with two jobs.
+CI runs the five builds and 151 runs as jobs of its one pool. A run takes 0
+to 9 s, 240 s in all with three jobs. In the ``make coverage-beq`` of the
+results above, with three jobs of one C++ job each on the 8-core machine
+shared with other work, the builds took 188 to 296 s and the whole target,
+with the 32-lane cases that the model writes first, about 9.5 minutes.
 
 Test plan
 ~~~~~~~~~
@@ -292,59 +296,61 @@ too. Hits are summed over every build.
 cover point                                   taken from                          hits
 ============================================  ==================================  ========
 data port in DFE mode                         mode in use, data valid             33,039
-data port in MLSD mode                        mode in use, data valid             54,274
+data port in MLSD mode                        mode in use, data valid             56,274
 switch to MLSD                                mode in use                         18
 switch to DFE                                 mode in use                         57
 MODE write during a switch                    APB, switch in progress             7
 valid word dropped at a switch                output select drop                  410
 sample-valid gap ends, DFE mode               ADC valid, mode in use              29
-sample-valid gap ends, MLSD mode              ADC valid, mode in use              44
+sample-valid gap ends, MLSD mode              ADC valid, mode in use              62
 sample-valid gap ends during a switch         ADC valid, switch in progress       6
+sample-valid gap ends while adapting          ADC valid, ADAPTING                 29
 commit during adaptation                      coefficient loads, ADAPTING         22
 commit while frozen by the port               loads, ``adapt_freeze``, EN         12
 commit at an update, no boundary              loads, update strobe, boundary      8
 commit at a boundary                          loads, boundary                     13
 coefficient reset during adaptation           COMMIT[1], ADAPTING                 4
 LIMIT write below the live value              APB, active set                     68
-c(-2) clamped at its lower limit              clamp flags, active set, limits     35
-c(-2) clamped at its upper limit              clamp flags, active set, limits     70
-c(-1) clamped at its lower limit              clamp flags, active set, limits     843
+update with h1 unmasked at a limit            update strobe, mask, active set     4,373
+c(-2) clamped at its lower limit              clamp flags, active set, limits     33
+c(-2) clamped at its upper limit              clamp flags, active set, limits     66
+c(-1) clamped at its lower limit              clamp flags, active set, limits     816
 c(-1) clamped at its upper limit              clamp flags, active set, limits     20
-c(+1) clamped at its lower limit              clamp flags, active set, limits     765
-c(+1) clamped at its upper limit              clamp flags, active set, limits     83
+c(+1) clamped at its lower limit              clamp flags, active set, limits     925
+c(+1) clamped at its upper limit              clamp flags, active set, limits     73
 c(+2) clamped at its lower limit              clamp flags, active set, limits     77
-c(+2) clamped at its upper limit              clamp flags, active set, limits     50
-c(+3) clamped at its lower limit              clamp flags, active set, limits     50
-c(+3) clamped at its upper limit              clamp flags, active set, limits     102
-c(+4) clamped at its lower limit              clamp flags, active set, limits     48
-c(+4) clamped at its upper limit              clamp flags, active set, limits     56
-c(+5) clamped at its lower limit              clamp flags, active set, limits     104
-c(+5) clamped at its upper limit              clamp flags, active set, limits     66
-L clamped at its lower limit                  clamp flags, active set, limits     104
-L clamped at its upper limit                  clamp flags, active set, limits     658
-h1 clamped at its lower limit                 clamp flags, active set, limits     2,081
-h1 clamped at its upper limit                 clamp flags, active set, limits     379
+c(+2) clamped at its upper limit              clamp flags, active set, limits     52
+c(+3) clamped at its lower limit              clamp flags, active set, limits     36
+c(+3) clamped at its upper limit              clamp flags, active set, limits     96
+c(+4) clamped at its lower limit              clamp flags, active set, limits     40
+c(+4) clamped at its upper limit              clamp flags, active set, limits     58
+c(+5) clamped at its lower limit              clamp flags, active set, limits     108
+c(+5) clamped at its upper limit              clamp flags, active set, limits     60
+L clamped at its lower limit                  clamp flags, active set, limits     98
+L clamped at its upper limit                  clamp flags, active set, limits     640
+h1 clamped at its lower limit                 clamp flags, active set, limits     2,067
+h1 clamped at its upper limit                 clamp flags, active set, limits     393
 freeze by the port                            ``adapt_freeze``, EN, ADC valid     3,680
 freeze by the register (EN cleared)           EN, ADAPTING, ADC valid             2,439
 freeze by the mask                            ADAPT_MASK, ADAPTING                440
-adapting in the fast gear                     gear, ADAPTING                      24,632
+adapting in the fast gear                     gear, ADAPTING                      25,616
 adapting in the slow gear                     gear, ADAPTING                      11,092
 gear change, fast to slow                     gear                                23
 fast gear restarted                           gear                                2
-IRQ_STATUS.SETTLED raised                     IRQ_STATUS                          32
+IRQ_STATUS.SETTLED raised                     IRQ_STATUS                          36
 IRQ_STATUS.SETTLED cleared                    IRQ_STATUS                          12
 IRQ_STATUS.LIMIT raised                       IRQ_STATUS                          40
 IRQ_STATUS.LIMIT cleared                      IRQ_STATUS                          26
-IRQ_STATUS.MSE raised                         IRQ_STATUS                          47
+IRQ_STATUS.MSE raised                         IRQ_STATUS                          49
 IRQ_STATUS.MSE cleared                        IRQ_STATUS                          13
-``irq`` raised                                ``irq``                             66
+``irq`` raised                                ``irq``                             68
 ``irq`` cleared                               ``irq``                             29
-window result, windows back to back           WINDOWS, WIN_LOG2, PERIOD_LOG2      551
+window result, windows back to back           WINDOWS, WIN_LOG2, PERIOD_LOG2      573
 window result, period above window            WINDOWS, WIN_LOG2, PERIOD_LOG2      27
 MON_CTRL.EN falls inside a window             EN, monitor clock enable            1
-window sum above MSE_THR                      MSE, MSE_THR                        546
+window sum above MSE_THR                      MSE, MSE_THR                        568
 window sum at or below MSE_THR                MSE, MSE_THR                        32
-DFE port with THR_EN on                       THR_EN, DFE valid                   87,049
+DFE port with THR_EN on                       THR_EN, DFE valid                   89,049
 DFE port with THR_EN off                      THR_EN, DFE valid                   1,626
 reset asserted in mid-traffic                 ``rx_rst_n``, ADC and DFE valid     5
 ============================================  ==================================  ========
@@ -383,6 +389,12 @@ differences above:
   list still runs it in the 16-lane build only.
 - A covergroup bin whose value is computed from a parameter stops Verilator
   with an internal fault, so the clamp bins are written as numbers.
+- The bound checker of the adaptation failed 127 of the 151 runs at the
+  first commit or coefficient reset of each run, although the coefficient
+  held exactly its load value, and the same tests pass in the simulator.
+  Verilator 5.052 gave ``$past`` of the load value and of the coefficient
+  wrong values in that checker, so the checker now keeps both in flops of
+  its own for the next edge.
 
 Formal proofs
 -------------
