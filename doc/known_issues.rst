@@ -161,9 +161,11 @@ Checks not yet run:
 - Coverage of Bataan-EQ is measured with the top-level bench at 32 lanes
   (16 in the 16-lane build), not at the full 112 lanes, whose bench Verilator
   cannot build within a CI job. The unit benches are not part of the coverage
-  runs. The one branch that no build reaches (a commit beyond a limit at an
-  update that is no boundary with ``U`` above 1) is listed in the
-  verification notes.
+  runs, and neither are ``adapt_h1_limit`` and ``adapt_masked_limit``,
+  whose cases the model writes at 112 lanes only. The line and two branches
+  that no build reaches (a commit at an update that is no boundary, with
+  ``U`` above 1, that must clamp the updated coefficient to the new limits)
+  are listed in the verification notes.
 - The full-size block is synthesized and timed (``make synth-beq``) but only
   the 16-lane build is laid out.
 - The MSE target is measured on the monitor's sampled lanes (one lane in 16,
