@@ -137,9 +137,11 @@ Missed targets:
   4 bits meet the target on the stressed ch04 record (132 each), where 2 and
   3 bits give 133. The three metrics miss on 17 records each and differ by
   0.1% in total (23,874, 23,865 and 23,896 errors with 2, 3 and 4 bits
-  dropped). The test ``test_chosen_metric_follows_from_the_table`` is marked
-  ``xfail``, and the specification keeps its metric until the choice is
-  made.
+  dropped). We keep 4 bits dropped, the narrowest of the three, because
+  the two records that change move by one or two errors, well inside the
+  counting noise of those records, and no metric of the table meets the
+  gain target. The test ``test_chosen_metric_follows_from_the_table`` stays
+  marked ``xfail``.
 - The rule of half the DFE's errors (``h1`` of 0.4 or more and a DFE error
   ratio of 1e-3 or less) is checked on the model's gain table and on the
   table of the receiver-ISI copy. In the gain table it applies to five
