@@ -348,7 +348,7 @@ way.
      - A limit written below the coefficient in use leaves the set outside its limits until the next boundary, and a committed value beyond its limit loads as written.
      - medium
      - Limits are shadowed and load with the commit or coefficient reset. At that edge every adapted coefficient of the new set is clamped to the limits in force and flagged. The formal check of the limits later found a masked coefficient whose integrator had run ahead of its value at U of 2 or more, so a boundary after a commit loaded a value beyond the new limit. The commit now clamps every integrator as well (Coefficient set, Limits).
-     - ``adapt_limit_below``, ``adapt_commit_beyond``, ``adapt_commit_beyond_update``, ``adapt_masked_limit`` (integrators ahead of their values at two commits), ``limit_commit`` (four builds), the top-level checker's limit property in every top-level test; no formal proof yet (known issues)
+     - ``adapt_limit_below``, ``adapt_commit_beyond``, ``adapt_commit_beyond_update``, ``adapt_masked_limit`` (integrators ahead of their values at two commits), ``limit_commit`` (four builds), the top-level checker's limit property in every top-level test, the proof ``formal-beq_coef`` (``make formal``)
    * - EQ-09
      - At phases 14 and 15 the pre-cursor regressors of the last two lanes need lanes 0 and 1 of the next word, and a model written from the same text would agree with an RTL that took them from the current word.
      - low
@@ -377,7 +377,7 @@ way, from the requirements, the plan and a note of the change.
      - ``h1`` held at a limit rather than by its mask bit stops taking its updates just as a masked ``h1`` does, but ``c(+1)`` stays on the residual. With a pulse of 16·[1, 0.75, 0.25, 0.08] codes, noise of 1.5 codes and an upper limit of 0.5 on ``h1``, ``c(+1)`` settles at -0.197 instead of -0.244 and the MSE is 3.8 dB above that of the plain regressor.
      - high
      - ``c(+1)`` takes the sum on ``x(k - 1)`` while ``h1`` is held, by its mask bit or with the integer part of its integrator at either of its limits in force at the update edge (Adaptation, Held h1). The select compares registers only, and on the model it did as well as a select that also waits for the direction of the update of ``h1``. On the reviewer's pulse at an outer level of 16 codes the residual left ``c(+1)`` at -54 against -61 with ``h1`` masked (0.19 dB) at an upper limit of 0.5, and drove it to its own limit (14 dB) at a lower limit of 0.78. With the select both runs end where a masked ``h1`` does (``make adapt-study``).
-     - ``adapt_h1_limit`` (``h1`` at an upper limit, free, then at a lower limit, never masked, every coefficient compared with the model at every edge), the model tests of the select
+     - ``adapt_h1_limit`` (``h1`` at an upper limit, free, then at a lower limit, never masked, every coefficient compared with the model at every edge), the model tests of the select, the unit test ``beq_adapt``
    * - EQ-11
      - The note of the change did not say which ``L`` forms ``r``. The ``L`` of word ``n`` and the integrator's ``L`` at the update edge can differ by up to 4 quarter LSBs in the fast gear, so a model written from the note could differ from the RTL.
      - medium
@@ -392,4 +392,4 @@ way, from the requirements, the plan and a note of the change.
      - On the first valid word after reset or after invalid words, lane 0's ``x(k - 1)`` is a zero sample while ``a(k - 1)`` is the held decision, so ``r`` is ``3L`` (384 at the reset ``L``) where the old regressor gave 0, a bias of one update in 16 phases after each gap.
      - low
      - On the first valid word after reset or after invalid words, lane 0 adds 0 to the sums of ``c(+1)`` and ``h1`` (Adaptation, Regressors). Its terms of the other post-cursor taps are 0 already.
-     - ``adapt_gap_lane0`` (the first valid word after reset and after 7 of 9 gaps at phase 0, U 1, every coefficient compared with the model at every edge), ``adapt_gap``, the model test of the lane
+     - ``adapt_gap_lane0`` (the first valid word after reset and after 7 of 9 gaps at phase 0, U 1, every coefficient compared with the model at every edge), ``adapt_gap``, the model test of the lane, the unit test ``beq_adapt``
