@@ -26,6 +26,7 @@ GAP_CHANNEL = 5
 SET_CHANNEL = 8
 LANES16_CHANNEL = 5
 POST_CHANNEL = 9
+QUARTER_CHANNEL = 10
 RANDOM_WORDS = 90
 SET_SPACING = 40            # words between set lines, room for a full rewrite and its commit
 OPTION_LANES = (32, 48, 64, 80, 96)
@@ -242,6 +243,12 @@ def all_cases(gain_words=GAIN_WORDS, channel_set=None):
                               sets=set_change_sets(chan, DEFAULT_POST), note=", then half, nudged and mmse again"))
     cases.append(random_case("random", DEFAULT_LANES, DEFAULT_POST))
 
+    # MLSD TARGET IN QUARTER LSBS
+    chan = channel_set[QUARTER_CHANNEL]
+    cases.append(channel_case(chan.stressed(), "mlsd_quarter_agree", solution(chan, DEFAULT_POST, "stress_mmse"),
+                              2 * AGREE_WORDS, note=f", Gaussian noise raised to noise_mul {chan.stress_noise_mul},"
+                              " MLSD decisions that a target rounded to whole y LSBs would change"))
+
     # 16 LANES
     for chan in channel_set:
         cases.append(channel_case(chan, f"{chan.name}_agree_l16", solution(chan, DEFAULT_POST, "mmse"),
@@ -254,6 +261,11 @@ def all_cases(gain_words=GAIN_WORDS, channel_set=None):
     cases.append(channel_case(chan, "l16_gap", solution(chan, DEFAULT_POST, "mmse"), AGREE_WORDS, SHORT_LANES,
                               valid=gap_valid(AGREE_WORDS), note=", invalid words 0, 21, 47-48, 80-84, 95, 97-98"))
     cases.append(random_case("l16_random", SHORT_LANES, DEFAULT_POST))
+    chan = channel_set[QUARTER_CHANNEL]
+    cases.append(channel_case(chan.stressed(), "mlsd_quarter_l16_agree", solution(chan, DEFAULT_POST, "stress_mmse"),
+                              7 * AGREE_WORDS, SHORT_LANES,
+                              note=f", Gaussian noise raised to noise_mul {chan.stress_noise_mul},"
+                              " MLSD decisions that a target rounded to whole y LSBs would change"))
 
     # FFE_POST 2 AND 8
     chan = channel_set[POST_CHANNEL]
