@@ -107,7 +107,8 @@ BEQ = {
         # The coefficient registers were part of regs until the adaptation
         # draw, which took them as a unit of their own.
         "regs": ["rtl/beq_regs.v", "rtl/beq_top.v"],
-        "adapt": ["rtl/beq_adapt.v"],
+        "adapt": ["rtl/beq_adapt.v", "rtl/beq_adapt_integ.v", "rtl/beq_adapt_update.v",
+                  "rtl/beq_adapt_residual.v"],
         "monitor": ["rtl/beq_monitor.v"],
         "coef": ["rtl/beq_regs_coef.v"],
     },
@@ -140,6 +141,9 @@ BEQ = {
         "rtl/beq_out.v": "mode_switch",
         "rtl/beq_regs.v": "reg_adapt_reset",
         "rtl/beq_adapt.v": "beq_adapt",
+        "rtl/beq_adapt_integ.v": "beq_adapt",
+        "rtl/beq_adapt_update.v": "beq_adapt",
+        "rtl/beq_adapt_residual.v": "beq_adapt",
         "rtl/beq_monitor.v": "beq_monitor",
         "rtl/beq_regs_coef.v": "adapt_commit",
         "rtl/beq_top.v": "agree_ch07",
