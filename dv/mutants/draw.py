@@ -108,7 +108,7 @@ BEQ = {
         # draw, which took them as a unit of their own.
         "regs": ["rtl/beq_regs.v", "rtl/beq_top.v"],
         "adapt": ["rtl/beq_adapt.v", "rtl/beq_adapt_integ.v", "rtl/beq_adapt_update.v",
-                  "rtl/beq_adapt_residual.v"],
+                  "rtl/beq_adapt_room.v", "rtl/beq_adapt_residual.v"],
         "monitor": ["rtl/beq_monitor.v"],
         "coef": ["rtl/beq_regs_coef.v"],
     },
@@ -143,6 +143,7 @@ BEQ = {
         "rtl/beq_adapt.v": "beq_adapt",
         "rtl/beq_adapt_integ.v": "beq_adapt",
         "rtl/beq_adapt_update.v": "beq_adapt",
+        "rtl/beq_adapt_room.v": "beq_adapt",
         "rtl/beq_adapt_residual.v": "beq_adapt",
         "rtl/beq_monitor.v": "beq_monitor",
         "rtl/beq_regs_coef.v": "adapt_commit",
