@@ -9,7 +9,7 @@ abc pdr
 # into single bits so that the check can name that bit alone. The second check
 # finds the readers of bit 3, so that a split under other names cannot pass
 # unnoticed.
-read_verilog -Iinclude blt_clock_gate.v beq_adapt.v
+read_verilog -Iinclude blt_clock_gate.v beq_adapt.v beq_adapt_integ.v beq_adapt_update.v beq_adapt_room.v beq_adapt_residual.v
 hierarchy -top beq_adapt
 proc
 flatten
@@ -34,6 +34,10 @@ opt -fast
 gold_beq_regs_coef.v gold/beq_regs_coef.v
 rtl/beq_regs_coef.v
 rtl/beq_adapt.v
+rtl/beq_adapt_integ.v
+rtl/beq_adapt_update.v
+rtl/beq_adapt_room.v
+rtl/beq_adapt_residual.v
 rtl/blt_clock_gate.v
 rtl/include
 dv/mutants/proof/e38_main_mask.sv

@@ -1,9 +1,7 @@
 module e38_main_mask (
     input wire         clk,
     input wire         rst_n,
-    input wire         access,
     input wire         complete,
-    input wire         complete_write,
     input wire         write,
     input wire [ 31:0] pwdata,
     input wire [ 10:0] tap_hot,
@@ -32,7 +30,6 @@ module e38_main_mask (
 
   wire        gold_written, written;
   wire [ 9:0] gold_mask, mask;
-  wire [ 9:0] gold_mask_next, mask_next;
   wire [99:0] gold_limit_lower, limit_lower;
   wire [99:0] gold_limit_upper, limit_upper;
   wire [99:0] gold_next_lower, next_lower;
@@ -47,9 +44,7 @@ module e38_main_mask (
   ) u_gold (
       .clk           (clk),
       .rst_n         (rst_n),
-      .access        (access),
       .complete      (complete),
-      .complete_write(complete_write),
       .write         (write),
       .pwdata        (pwdata),
       .tap_hot       (tap_hot),
@@ -64,7 +59,6 @@ module e38_main_mask (
       .clamp         (clamp),
       .written       (gold_written),
       .mask          (gold_mask),
-      .mask_next     (gold_mask_next),
       .limit_lower   (gold_limit_lower),
       .limit_upper   (gold_limit_upper),
       .next_lower    (gold_next_lower),
@@ -80,9 +74,7 @@ module e38_main_mask (
   ) u_changed (
       .clk           (clk),
       .rst_n         (rst_n),
-      .access        (access),
       .complete      (complete),
-      .complete_write(complete_write),
       .write         (write),
       .pwdata        (pwdata),
       .tap_hot       (tap_hot),
@@ -97,7 +89,6 @@ module e38_main_mask (
       .clamp         (clamp),
       .written       (written),
       .mask          (mask),
-      .mask_next     (mask_next),
       .limit_lower   (limit_lower),
       .limit_upper   (limit_upper),
       .next_lower    (next_lower),
@@ -112,7 +103,6 @@ module e38_main_mask (
     if (!first) begin
       assert (written == gold_written);
       assert ({mask[NCOEF-1:MAIN+1], mask[MAIN-1:0]} == {gold_mask[NCOEF-1:MAIN+1], gold_mask[MAIN-1:0]});
-      assert (mask_next == gold_mask_next);
       assert (limit_lower == gold_limit_lower);
       assert (limit_upper == gold_limit_upper);
       assert (next_lower == gold_next_lower);
