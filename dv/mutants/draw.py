@@ -127,9 +127,10 @@ BEQ = {
     # lost their lines when the registers and the DFE took the adaptation in,
     # and E33 lost its line when the limits in force moved into flops loaded
     # at the commit. E10 lost its line when the MLSD distance moved to
-    # quarter y LSBs.
+    # quarter y LSBs, and E41 and E45 lost theirs when the adaptation was
+    # split into its integrator, update, room and residual units.
     "REFILLS": [("refill-1", ["ffe", "mlsd"], 31), ("refill-2", ["dfe", "regs"], 33),
-                ("refill-3", ["regs"], 37), ("refill-4", ["mlsd"], 48)],
+                ("refill-3", ["regs"], 37), ("refill-4", ["mlsd"], 48), ("refill-5", ["adapt"], 49)],
     "TESTS": {
         "rtl/beq_ffe.v": "beq_ffe",
         "rtl/beq_adder_tree.v": "beq_ffe",
