@@ -158,6 +158,9 @@ Checks not yet run:
   DFE proof leaves out the error signs and error bits, whose induction did
   not finish in 15 minutes; the DFE checker compares the error signs in
   simulation.
+- Mutant E49 of the Bataan-EQ table is waived, not proved. It adds a load of
+  the previous word's tail in the adaptation that no later word reads, so no
+  test can catch it, and no equivalence proof of it has been written.
 - Coverage of Bataan-EQ is measured with the top-level bench at 32 lanes
   (16 in the 16-lane build), not at the full 112 lanes, whose bench Verilator
   cannot build within a CI job. The unit benches are not part of the coverage

@@ -242,15 +242,32 @@ The coefficient registers were drawn as the ``coef`` unit and left the
 Their shares give five control and five data rows, weighted by the lines of
 logic of each unit.
 
+The MLSD now forms its branch distance in quarter y LSBs from targets that
+are no longer rounded, which removed the line of E10 (the sign of the rounded
+difference). Refill-4 drew E48, a data row of the MLSD, in its place.
+
+The adaptation was then split into ``beq_adapt`` and the units of one
+coefficient's integrator (``beq_adapt_integ``), its next state
+(``beq_adapt_update``), its limit rooms (``beq_adapt_room``) and the residual
+sum of c(+1) (``beq_adapt_residual``). The adaptation unit of the table takes
+all five files. The line of E41, a copy of the h1 mask bit for the choice of
+the c(+1) step, went with the next value of the mask, and the line of E45, the
+carry out of the integrator's fraction, became an output of
+``beq_adapt_update`` and was rewritten. Both rows left the table, and
+refill-5 drew E49 (control) and E50 (data) from the five files. The rows of
+the registers and the coefficient registers (E34, E35, E37, E38 and E47) kept
+their lines through the new write strobes and the removed mask ports, and the
+runner follows them.
+
 ==============================  =======  ====  =====  ==========================
 unit                            control  data  total  draw
 ==============================  =======  ====  =====  ==========================
 FFE and adder tree              2        4     6      1, refill-1
 DFE and prefix                  3        4     7      1, refill-2
-MLSD, branch and ACS            3        5     8      1, refill-1
+MLSD, branch and ACS            3        5     8      1, refill-1, refill-4
 output select                   4        1     5      1
 registers and top               3        1     4      1, refill-2, refill-3
-adaptation                      2        3     5      2
+adaptation                      2        3     5      2, refill-5
 monitor                         2        1     3      2
 coefficient registers           1        1     2      2
 total                           20       20    40
@@ -259,10 +276,12 @@ total                           20       20    40
 Results
 ~~~~~~~
 
-The whole table was run with ``make mutants-beq-table`` on the RTL with the
-new coefficient formats, the sign-error adaptation and the limits clamped at
-the commit. With ``JOBS=3`` the whole table, baselines and proofs included,
-took 295 s.
+The whole table was run with ``make mutants-beq-table``, after ``make
+beq-cases``, on the RTL with the quarter-LSB branch distance of the MLSD, the
+split adaptation with the held-h1 and lane-0 rules and the commit clamp, and
+the register write strobes from the setup decode. With ``JOBS=3`` the whole
+table, baselines and proofs included, took 470 s while the machine was
+shared with other runs.
 
 ====  =======  ==========================  =======  ===============  ==========
 id    unit     line (as drawn)             class    test             result
@@ -273,7 +292,6 @@ E04   mlsd     beq_acs.v:80                data     beq_mlsd         equivalent
 E05   mlsd     beq_mlsd.v:130              data     beq_mlsd         killed
 E06   dfe      beq_dfe.v:36                data     beq_dfe          equivalent
 E07   ffe      beq_ffe.v:69                control  beq_ffe          killed
-E10   mlsd     beq_mlsd_branch.v:39        data     beq_mlsd         equivalent
 E11   dfe      beq_dfe.v:126               data     beq_dfe          killed
 E12   dfe      beq_dfe.v:186               data     beq_dfe          killed
 E13   ffe      beq_ffe.v:86                data     beq_ffe          killed
@@ -300,21 +318,21 @@ E37   regs     beq_regs.v:435              data     reg_adapt_reset  killed
 E38   coef     beq_regs_coef.v:155         data     adapt_commit     equivalent
 E39   monitor  beq_monitor.v:326           control  beq_monitor      killed
 E40   monitor  beq_monitor.v:302           control  beq_monitor      killed
-E41   adapt    beq_adapt.v:623             data     beq_adapt        killed
 E42   adapt    beq_adapt.v:324             data     beq_adapt        killed
 E43   adapt    beq_adapt.v:334             data     beq_adapt        killed
 E44   monitor  beq_monitor.v:143           data     beq_monitor      killed
-E45   adapt    beq_adapt.v:730             control  beq_adapt        killed
 E46   adapt    beq_adapt.v:609             control  beq_adapt        killed
 E47   coef     beq_regs_coef.v:197         control  adapt_limits     killed
+E48   mlsd     beq_acs.v:91                data     beq_mlsd         killed
+E49   adapt    beq_adapt.v:220             control  beq_adapt        waived
+E50   adapt    beq_adapt_residual.v:143    data     beq_adapt        killed
 ====  =======  ==========================  =======  ===============  ==========
 
-The run ends with 34 rows killed, four proved equivalent and two waived.
-E30 was waived in that run and is now proved equivalent. Its proof was run
-with the rows of the MLSD and DFE units alone (``dv/mutants/run.sh`` with
-the units ``mlsd`` and ``dfe``) on the final RTL, with the quarter-LSB
-branch metric, which ended with twelve rows killed and E04, E06 and E30
-equivalent. The whole table has not been run since.
+The run ends with 34 rows killed, four proved equivalent and two waived (E02
+and E49), the most that the rules allow. The first run of this table had E49
+as the only survivor. It is no test gap, because no output can change, and
+it is waived with that reason. The proofs took 94 s (E04), 434 s (E06), 66 s
+and 126 s (the two tasks of E30) and 21 s (E38).
 
 - E24 stops the data valid of the build without the MLSD. Its test is a line
   of that build, because ``mode_switch`` runs the default build.
@@ -323,12 +341,6 @@ equivalent. The whole table has not been run since.
   ``adapt_limits``, which writes limits and commits them.
 - E04 sets the ``no_later`` bits for j <= p, which the select never reads. The
   proof covers the ACS step at every position of a window.
-- E10 takes the sign of a sample-to-target difference one bit lower. A
-  rounded target is at most 1536 in magnitude, because L and P are formed in
-  quarter y LSBs with a = -3 or -1 and b = -3 to 3, so the difference fits in
-  12 signed bits and its top two bits are equal. The proof forms the rounded
-  targets and their tie bits from any level and ISI term as the MLSD does.
-  Targets held in flops not loaded since power-up are outside it.
 - E06 only refuses to elaborate the DFE at 16 lanes. The proof compares the
   changed and the unchanged DFE at 32 lanes, the smallest build that both
   elaborate, from reset, on every output. The error bits have no reset and
@@ -341,6 +353,12 @@ equivalent. The whole table has not been run since.
   cell reads it. The top level routes the mask only to the adaptation.
 - E02 only refuses to elaborate FFE_POST = 8, a legal build, and a build
   error is not a kill, so it is waived.
+- E49 loads the tail of the previous word also when the next word's phase
+  is FFE_POST. Only the first group's sampled lanes at phases below FFE_POST
+  read the tail, and before every such word both copies load it at the edge
+  just before (a valid word at the phase below, or zeros at an invalid word).
+  The extra load is overwritten before any read, so no output changes, but
+  the row is waived rather than proved.
 - E30 starts every window with all metrics at -1 instead of 0. The proof
   goes by induction over the window. Its offset task shows that one ACS
   step, at every position of a window, maps two metric vectors that differ
@@ -355,8 +373,7 @@ equivalent. The whole table has not been run since.
   step, which the common offset leaves unchanged, so every decision is the
   same. That last step is read from the RTL, not proved. Each task is a
   bounded run of depth 3, which covers every input of a step because the
-  step has no feedback. On the final RTL the tasks took 49 s and 114 s,
-  about half of it reading the 64 steps.
+  step has no feedback.
 
 The proofs run with SymbiYosys in the row's copy, where ``rtl/`` holds the
 changed line and ``gold/`` the unchanged RTL. The miters of E04, E06 and E38
