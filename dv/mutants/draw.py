@@ -107,7 +107,8 @@ BEQ = {
         # The coefficient registers were part of regs until the adaptation
         # draw, which took them as a unit of their own.
         "regs": ["rtl/beq_regs.v", "rtl/beq_top.v"],
-        "adapt": ["rtl/beq_adapt.v"],
+        "adapt": ["rtl/beq_adapt.v", "rtl/beq_adapt_integ.v", "rtl/beq_adapt_update.v",
+                  "rtl/beq_adapt_room.v", "rtl/beq_adapt_residual.v"],
         "monitor": ["rtl/beq_monitor.v"],
         "coef": ["rtl/beq_regs_coef.v"],
     },
@@ -126,9 +127,10 @@ BEQ = {
     # lost their lines when the registers and the DFE took the adaptation in,
     # and E33 lost its line when the limits in force moved into flops loaded
     # at the commit. E10 lost its line when the MLSD distance moved to
-    # quarter y LSBs.
+    # quarter y LSBs, and E41 and E45 lost theirs when the adaptation was
+    # split into its integrator, update, room and residual units.
     "REFILLS": [("refill-1", ["ffe", "mlsd"], 31), ("refill-2", ["dfe", "regs"], 33),
-                ("refill-3", ["regs"], 37), ("refill-4", ["mlsd"], 48)],
+                ("refill-3", ["regs"], 37), ("refill-4", ["mlsd"], 48), ("refill-5", ["adapt"], 49)],
     "TESTS": {
         "rtl/beq_ffe.v": "beq_ffe",
         "rtl/beq_adder_tree.v": "beq_ffe",
@@ -140,6 +142,10 @@ BEQ = {
         "rtl/beq_out.v": "mode_switch",
         "rtl/beq_regs.v": "reg_adapt_reset",
         "rtl/beq_adapt.v": "beq_adapt",
+        "rtl/beq_adapt_integ.v": "beq_adapt",
+        "rtl/beq_adapt_update.v": "beq_adapt",
+        "rtl/beq_adapt_room.v": "beq_adapt",
+        "rtl/beq_adapt_residual.v": "beq_adapt",
         "rtl/beq_monitor.v": "beq_monitor",
         "rtl/beq_regs_coef.v": "adapt_commit",
         "rtl/beq_top.v": "agree_ch07",
