@@ -11,3 +11,5 @@ bind beq_adapt beq_adapt_checker #(
     .NTAPS(NTAPS),
     .NCOEF(NCOEF)
 ) u_adapt_checker (.*);
+
+bind beq_mlsd beq_mlsd_checker #(.LANES(LANES)) u_mlsd_checker (.*);
