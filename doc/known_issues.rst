@@ -152,12 +152,10 @@ Missed targets:
 
 Checks not yet run:
 
-- The Bataan-EQ coefficient proofs run at 16 lanes and FFE_POST = 2. That
-  every MLSD window of a word uses the word's own ``L`` and ``P`` is not
-  proved and is checked by the MLSD unit test and the agreement tests. The
-  DFE proof leaves out the error signs and error bits, whose induction did
-  not finish in 15 minutes; the DFE checker compares the error signs in
-  simulation.
+- The Bataan-EQ coefficient proofs run at 16 lanes and FFE_POST = 2, and
+  the MLSD set proof at 16 lanes (one window). The DFE proof leaves out the
+  error signs and error bits, whose induction did not finish in 15 minutes;
+  the DFE checker compares the error signs in simulation.
 - Coverage of Bataan-EQ is measured with the top-level bench at 32 lanes
   (16 in the 16-lane build), not at the full 112 lanes, whose bench Verilator
   cannot build within a CI job. The unit benches are not part of the coverage

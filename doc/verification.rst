@@ -499,13 +499,16 @@ Bataan-EQ proofs
 ~~~~~~~~~~~~~~~~
 
 The Bataan-EQ proofs follow the same rules and run in the same ``make
-formal`` (targets ``formal-beq_out``, ``formal-beq_dfe``, ``formal-beq_coef``
-and ``formal-beq_set``). Each proof runs at most two engine processes at a
-time (``sby -j 2``) and is stopped after 1,200 s, which fails it. The same properties are written as concurrent assertions in
+formal`` (targets ``formal-beq_out``, ``formal-beq_dfe``, ``formal-beq_coef``,
+``formal-beq_set`` and ``formal-beq_mlsd_set``). Each proof runs at most
+two engine processes at a time (``sby -j 2``) and is stopped after 1,200 s, which fails it. The same properties are written as concurrent assertions in
 bound checkers, which the top-level testbench compiles through
 ``dv/checkers/beq_unit_checkers.f``: ``beq_out_checker`` on ``beq_out``,
-``beq_dfe_checker`` on ``beq_dfe``, ``beq_adapt_checker`` on ``beq_adapt`` and
-``beq_ffe_checker`` on ``beq_ffe``. The DFE checker also compares the error
+``beq_dfe_checker`` on ``beq_dfe``, ``beq_adapt_checker`` on ``beq_adapt``,
+``beq_ffe_checker`` on ``beq_ffe`` and ``beq_mlsd_checker`` on ``beq_mlsd``.
+The MLSD checker compares the targets at the branch unit of every step with
+those formed from the ``L`` and ``P`` of the word whose samples the step
+reads. The DFE checker also compares the error
 signs with the serial recursion. The FFE checker covers only the ``L`` and
 ``P`` that leave with a word, because the proof for its ``y`` compares two
 copies of the FFE, which a single simulation cannot do.
@@ -540,10 +543,20 @@ FFE set      every output of a word (y of every     16 lanes,           bmc, dep
              set of its own edge                    copies, free
                                                     samples, sets
                                                     and resets
+MLSD set     the decisions of a word come from the  16 lanes, one       bmc, depth 39,     PASS    138 s
+             ``L`` and ``P`` of that word alone     window, two         smtbmc yices
+                                                    copies, free
+                                                    samples and sets
 ===========  =====================================  ==================  =================  ======  ========
 
-The run times are those of one ``make -j 2`` of the four targets on 8 cores
-shared with other jobs, each proof with its own ``sby -j 2``. The results
+The run times are those of one ``make -j 2`` of the first four targets on 8
+cores shared with other jobs, each proof with its own ``sby -j 2``. The MLSD
+set time is that of ``make formal-beq_mlsd_set`` alone on the same shared
+machine. Planted in a copy of the MLSD, targets taken one edge early fail the
+proof at its last step: at every step (counterexample after 2 s of
+solving), at step 16 alone (108 s) and at warm-up step 5 alone (about
+570 s). The MLSD checker reports the step 5 fault in the 16-lane
+``adapt_l16`` and ``commit`` tests, which pass on it without the checker. The results
 are on the final RTL: 10-bit taps, ``L`` and ``P`` in quarter y LSBs, the
 adaptation split into its integrator, update, room and residual units, and
 every integrator clamped at a commit.
@@ -559,12 +572,11 @@ What the coefficient proofs cover, and what they leave to simulation:
   a commit; that the FFE computes every lane of a word, and the ``L`` and
   ``P`` that travel with it, from the set of the word's own edge. The DFE
   proof already shows that the DFE slices every word with its own ``L`` and
-  ``P``.
-- Not proved: that every MLSD window of a word uses its own ``L`` and ``P``
-  (the targets travel with the word through ``target_q``), which the MLSD
-  unit test and the agreement tests check against the model; that the
-  adaptation's regressors take the ``L`` of their own word; and any size
-  above 16 lanes and FFE_POST = 2. Every unit holds one set register for
+  ``P``, and the MLSD set proof that every MLSD window of a word decides
+  with the word's own ``L`` and ``P``. The MLSD proof holds the clock gate
+  open, which loses nothing because the MLSD runs on the gated clock alone.
+- Not proved: that the adaptation's regressors take the ``L`` of their own
+  word; and any size above 16 lanes and FFE_POST = 2. Every unit holds one set register for
   all lanes of a word, so the lane count does not enter the set handling,
   but the larger sizes were not run.
 
