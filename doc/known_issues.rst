@@ -154,12 +154,10 @@ Missed targets:
 
 Checks not yet run:
 
-- The Bataan-EQ coefficient proofs run at 16 lanes and FFE_POST = 2. That
-  every MLSD window of a word uses the word's own ``L`` and ``P`` is not
-  proved and is checked by the MLSD unit test and the agreement tests. The
-  DFE proof leaves out the error signs and error bits, whose induction did
-  not finish in 15 minutes; the DFE checker compares the error signs in
-  simulation.
+- The Bataan-EQ coefficient proofs run at 16 lanes and FFE_POST = 2, and
+  the MLSD set proof at 16 lanes (one window). The DFE proof leaves out the
+  error signs and error bits, whose induction did not finish in 15 minutes;
+  the DFE checker compares the error signs in simulation.
 - Mutant E49 of the Bataan-EQ table is waived, not proved. It adds a load of
   the previous word's tail in the adaptation that no later word reads, so no
   test can catch it, and no equivalence proof of it has been written.
