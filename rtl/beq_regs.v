@@ -184,10 +184,7 @@ module beq_regs #(
   // APB ACCESS
   // PREADY is the synchronized reset, so it is low from the reset edge on and
   // high from the first cycle the logic runs.
-  wire access;
-
   assign pready = rst_n;
-  assign access = psel & penable & pready;
 
   // SETUP PHASE DECODE
   // A commit with nothing written is dropped here, so commit_q marks a
@@ -231,10 +228,10 @@ module beq_regs #(
 
   // COMPLETION AHEAD OF THE ACCESS PHASE
   // Under APB3 a transfer that is pending at one edge completes at the next
-  // one outside reset, so every write strobe is taken from this flop and the
-  // setup decode alone. PSEL and PENABLE then reach only PRDATA and PSLVERR,
-  // because they arrive late in the cycle and would otherwise drive the
-  // enables of every register and shadow.
+  // one outside reset, so every write strobe, PRDATA and PSLVERR are taken
+  // from this flop and the setup decode alone. PSEL and PENABLE then reach
+  // only this flop, because they arrive late in the cycle and would otherwise
+  // drive the enables of every register and shadow.
   reg armed_q;
 
   always @(posedge clk) begin
@@ -444,8 +441,12 @@ module beq_regs #(
     read_data = read_data | ({DATA_W{word_hot_q[A_MON_STATUS]}} & {16'd0, windows});
   end
 
-  assign prdata = access ? read_data : {DATA_W{1'b0}};
-  assign pslverr = access & error_q;
+  // PRDATA and PSLVERR take the access phase from the pending-transfer flop,
+  // not from PSEL and PENABLE, so that no path runs from an input port
+  // straight to an output port. Such a path would be timed for hold with the
+  // inputs' slow-corner minimum delay and fall short at the fast corner.
+  assign prdata = complete ? read_data : {DATA_W{1'b0}};
+  assign pslverr = complete & error_q;
 
   // OUTPUTS
   assign thr_enable = thr_enable_q;
