@@ -106,7 +106,7 @@ clock-to-Q or its setup, at most
 The latencies are those of the block's own tree with some room. The 16-lane
 build has about 22,100 registers, six times as many as Bataan-LT, and its
 tree is correspondingly deeper: in ``make pnr`` its registers see ``rx_clk``
-160 to 186 ps after the pin at the fast corner and 278 to 318 ps at the slow
+164 to 189 ps after the pin at the fast corner and 286 to 318 ps at the slow
 one. The clock-to-Q and hold figures are those of Bataan-LT's budget, and
 the 632 ps are 30% of the period, the share that each side of a port has in
 both blocks.
@@ -141,8 +141,8 @@ sign-off in ``make pnr`` times the ports again at each corner with that
 corner's own minimum delays and fails on any negative hold slack there.
 
 A partner that does not meet the budget needs delay outside the block, on
-the data or on its clock. The narrowest margin in ``make pnr`` is 15.8 ps of
-hold on the inputs and the outputs at the fast corner.
+the data or on its clock. The narrowest margin in ``make pnr`` is 15.3 ps of
+hold on the outputs at the fast corner.
 
 The budget belongs to the 16-lane build, the one that is laid out. A wider
 build has a larger tree, and its budget must be taken from its own layout.

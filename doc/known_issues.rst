@@ -74,6 +74,18 @@ Open design issues:
 
 Missed targets:
 
+- Timing of the full-size block. ``make synth-beq`` on the release RTL
+  misses the receive clock by 5.7 ps inside ``beq_top``, on the monitor's
+  take stage (from the one-hot phase through the decision select, the
+  sampled error and its clip to ``clipped_t``, 32 cells). The monitor alone
+  meets at +261.7 ps and every other unit meets inside the block. The same
+  monitor logic met at +60.1 ps inside the block in the run before the last
+  formatting change (best figure, worst path of the block +54.1 ps) and
+  missed by 5.6 ps in the run after it, so the path sits at the edge of the
+  run-to-run spread of synthesis. The fix is to keep the error and clip of
+  the take stage in a form that synthesis cannot slow, as the adaptation
+  does with its sums, or to take the products of ``L`` and ``P`` from flops.
+  The 16-lane layout meets with +553.1 ps at the slow corner.
 - MLSD gain. On the 12 channels of the requirements no detector makes an
   error in 1,999,872 symbols, so the target applies to no channel. On the
   noise-stressed copy of the channels 9 records have 100 or more DFE errors
