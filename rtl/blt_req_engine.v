@@ -95,6 +95,13 @@ module blt_req_engine (
       ((state_q == REQ_ST_INIT) && (count_q == {COUNT_W{1'b0}}));
   wire timer_expired = waiting && slot_tick && (timer_q == TIMER_LAST);
   wire retry_left = (retries_q < cfg_req_retries);
+
+  // The end of a wait wins over its timer, so an expiry in that cycle counts
+  // neither as a timeout nor as a retry.
+  wire wait_ends = ((state_q == REQ_ST_INIT) && (count_q == {COUNT_W{1'b0}}) && frame_good && all_not_updated) ||
+      ((state_q == REQ_ST_SEND) && frame_good && answered) ||
+      ((state_q == REQ_ST_HOLD) && frame_good && released);
+  wire expiry = timer_expired && !wait_ends;
   wire accept = cmd_valid && cmd_ready;
   // RECOVERY PRESET
   // The first preset at or after the recovery index that has not broken lock,
@@ -179,7 +186,7 @@ module blt_req_engine (
         end
       end else begin
         // RETRIES
-        if (timer_expired) begin
+        if (expiry) begin
           timeout_q <= 1'b1;
           if (retry_left) begin
             retry_q   <= 1'b1;
@@ -315,10 +322,8 @@ module blt_req_engine (
   // TIMER
   // Every wait starts from the same count, so the reloads are gathered here to
   // keep the status decode off the long path through the state machine.
-  wire timer_reload = control || accept || (timer_expired && retry_left) ||
-      ((state_q == REQ_ST_INIT) && (count_q == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && slot_tick) ||
-      ((state_q == REQ_ST_INIT) && (count_q == {COUNT_W{1'b0}}) && frame_good && all_not_updated) ||
-      ((state_q == REQ_ST_SEND) && frame_good && answered);
+  wire timer_reload = control || accept || (expiry && retry_left) ||
+      ((state_q == REQ_ST_INIT) && (count_q == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && slot_tick) || wait_ends;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
