@@ -14,6 +14,8 @@ module blt_req_engine_checker (
     input logic [ 2:0] state,
     input logic        busy,
     input logic        fail,
+    input logic        timeout_pulse,
+    input logic        retry_pulse,
     input logic        handshake_pulse
 );
 
@@ -142,6 +144,18 @@ module blt_req_engine_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       handshake_pulse |-> res_valid && res_code != RES_FAILED);
 
+  // TIMER EXPIRIES
+  // A counted expiry re-arms its wait or fails the request. An
+  // expiry in the cycle that ends its wait is not counted.
+  a_expiry_takes_effect :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_pulse |-> retry_pulse || fail);
+
+  a_retry_same_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_pulse |-> state == $past(
+      state
+  ) && state != ST_IDLE && state != ST_READY);
+
   a_fail_reported :
   assert property (@(posedge clk) disable iff (!rst_n) fail |-> state == ST_IDLE);
 
@@ -174,5 +188,7 @@ bind blt_req_engine blt_req_engine_checker u_blt_req_engine_checker (
     .state          (state),
     .busy           (busy),
     .fail           (fail),
+    .timeout_pulse  (timeout_pulse),
+    .retry_pulse    (retry_pulse),
     .handshake_pulse(handshake_pulse)
 );
