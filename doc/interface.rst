@@ -71,7 +71,7 @@ port                dir    width  domain  description
 ``drv_c0``          out    7      tx      driver c(0)
 ``drv_cp1``         out    7      tx      driver c(+1)
 ``drv_load``        out    1      tx      one-cycle strobe in the first cycle of changed driver values
-``tx_mission``      out    1      tx      the transmit mux selects the PCS and the framer is gated
+``tx_mission``      out    1      tx      ``ser_tx_sym`` carries PCS symbols
 ==================  =====  =====  ======  ====================================================
 
 ==================  =======  ======================================================
@@ -271,9 +271,9 @@ serializer sees whole frames between PCS words. A PCS word reaches
 ``ser_tx_sym`` one cycle after it is on ``pcs_tx_sym``. ``tx_mission`` reports the
 mux, not the supervisor, so it is also 1 while the captured mode is idle, after
 a reset and before the first bundle arrives (``rx_mission`` gives the
-supervisor's mission state). ``tx_mission`` is 1 exactly
-while the mux selects the PCS. While the transmit domain is in reset the
-serializer port drives level 0 (gray 00) on every lane.
+supervisor's mission state). ``tx_mission`` is 1 exactly in the cycles in
+which ``ser_tx_sym`` carries a PCS word. While the transmit domain is in reset
+the serializer port drives level 0 (gray 00) on every lane.
 
 Deframer
 --------
@@ -288,10 +288,15 @@ match makes it a candidate at that offset, and from then on it checks only the
 expected offset, once every 12 words. A frame is good when its marker is at
 the expected offset and its CRC matches. In candidate, a frame without its
 marker returns the deframer to search, a frame with a bad CRC clears the good
-count, and LOCK_GOOD consecutive good frames declare lock. In lock, LOSS_BAD
-consecutive frames each missing its marker or failing its CRC declare loss
-and return it to search. LOCK_GOOD and LOSS_BAD come from LOCK_CFG; a value of
-0 acts as 1.
+count, and LOCK_GOOD consecutive good frames declare lock. The frame whose
+marker made the deframer a candidate is the first of them, and the frame that
+completes them is not passed on. In lock, LOSS_BAD consecutive frames each
+missing its marker or failing its CRC declare loss and return it to search.
+LOCK_GOOD and LOSS_BAD come from LOCK_CFG; a value of 0 acts as 1.
+
+A frame without its marker is judged at its end like any other. When the
+deframer returns to search, the search resumes at lane 0 of the word in which
+the next frame would start, so a marker at the same offset is found at once.
 
 The request and status fields of a frame are passed on, with a frame-good
 pulse, only for a good frame received in lock (including the frames counted
@@ -300,6 +305,10 @@ nothing downstream sees its fields. Every frame result in candidate or lock,
 good or bad, also gives a frame-end pulse, which times the bundle launch. The
 deframer counts CRC errors (frames in lock whose marker was present but whose
 CRC failed) and lock losses.
+
+In mission the deframer's clock is stopped. From the second cycle of mission
+STATUS lock reads 0 and no CRC error or lock loss is counted, and when mission
+ends the deframer starts again in search.
 
 Responder
 ---------
@@ -326,8 +335,9 @@ Presets
 An edge of the preset bit (1 where the last good frame had 0) loads the local
 preset selected by PIDX into all four coefficients, sets the coefficients
 valid, and sets all four tap statuses to updated. They stay updated while the
-preset bit stays 1 and return to not updated in the first good frame with the
-preset bit 0. A frame with the preset bit 1 ignores its tap requests (they are
+preset bit stays 1. In the first good frame with the preset bit 0, a tap edge
+is served as a step and reports its own status, and the other taps return to
+not updated. A frame with the preset bit 1 ignores its tap requests (they are
 still stored as the last good request). A preset is loaded as programmed,
 without a limit check, so software must program presets inside the limits.
 
@@ -434,10 +444,11 @@ hold    sends hold, waits for a good frame whose status for the tap (all
 
 Every training start and restart enters init (through blind when the restart
 cause was lock not acquired or lock lost). The recovery index is 0 after a
-receive-domain reset and advances by one, modulo 4, after every blind pass,
-skipping presets marked in the hill climber's lock-breaking mask, so repeated
-lock failures step through the partner's presets. When all four are marked the
-index advances as if none were.
+receive-domain reset. A blind pass requests the first preset at or after the
+recovery index that is not marked in the hill climber's lock-breaking mask
+(the index itself when all four are). The index moves to that preset when the
+request starts and to the preset after it when the pass ends, so repeated lock
+failures step through the partner's presets.
 
 HOLD_MIN must cover the round trip from our first hold frame to a partner
 frame that answers it. That is about 77 + 2L cycles, where L is the one-way
@@ -447,12 +458,13 @@ LOCK_TIMEOUT must exceed twice BLIND_SLOTS plus LOCK_GOOD frames.
 
 The result of a tap request is the status seen in send: updated, minimum or
 maximum. The result of a preset request is updated. It is reported when hold
-completes. Every wait (init, send, hold) has a timer of REQ_TIMEOUT slots.
-When it expires the timeout counter advances, and while fewer than REQ_RETRIES
-retries have been made the timer re-arms and the same level keeps going out:
-a retry never makes a new hold-to-request edge, because a partner whose reply
-was lost may already have applied the request. When the timer expires with
-the retries spent, the result is failed and the supervisor is told.
+completes. Every wait (init, send, hold) has a timer of REQ_TIMEOUT slots and
+starts with its own REQ_RETRIES retries. When the timer expires the timeout
+counter advances, and while fewer than REQ_RETRIES retries have been made the
+timer re-arms and the same level keeps going out: a retry never makes a new
+hold-to-request edge, because a partner whose reply was lost may already have
+applied the request. When the timer expires with the retries spent, the result
+is failed and the supervisor is told.
 
 Commands come from the hill climber while the supervisor trains and from the
 software request path while it is idle. A command is accepted only in ready
@@ -465,8 +477,9 @@ Supervisor
 =============  ==============================================================
 state          behaviour
 =============  ==============================================================
-idle           training frames are sent, nothing is tuned; START or AUTO with
-               CDR lock starts training
+idle           training frames are sent, nothing is tuned; START starts
+               training whatever the CDR lock, and AUTO starts it once CDR
+               lock is seen
 training       the hill climber tunes the partner (with CLIMB_EN 0, training
                ends as soon as the request engine has finished init)
 local done     READY is sent; waits for a good frame with the partner's READY
@@ -705,7 +718,10 @@ offset  name             type  fields
 0x0BC   HCL_COUNT        RO    [7:0] windows used, [23:8] handshakes used
 0x0C0   BG_CFG           RW    [6:0] low-eye threshold (8), [31:16] slots
                                between background windows (1024)
-0x0C4   BG_HEIGHT        RO    EYE_HEIGHT packing, last background window
+0x0C4   BG_HEIGHT        RO    EYE_HEIGHT packing, last background window (a
+                               background window also loads EYE_HEIGHT,
+                               EYE_CLOSED and EYE_EDGE0..2, counts in
+                               CNT_WINDOW and sets IRQ bit 5)
 0x0D0   CNT_HSHAKE       RC    completed handshakes
 0x0D4   CNT_WINDOW       RC    measurement windows
 0x0D8   CNT_CRC          RC    CRC errors in lock
@@ -716,8 +732,9 @@ offset  name             type  fields
 0x0EC   CNT_FALLBACK     RC    responder fallbacks to RECOVERY_PRESET
 ======  ===============  ====  =================================================
 
-Reset values are in parentheses. The counters (type RC) are 16 bits,
-saturate at 0xFFFF, and are cleared by a write of any value.
+Reset values are in parentheses. The counters, SW_RESULT, RX_FIELDS and
+TX_FIELDS reset to 0. The counters (type RC) are 16 bits, saturate at 0xFFFF,
+and are cleared by a write of any value.
 
 ================  =======  =======
 tap limit         minimum  maximum
@@ -741,11 +758,13 @@ Software request path
 ~~~~~~~~~~~~~~~~~~~~~
 
 A write to SW_REQ with GO set issues one tap step or preset request through
-the request engine. It is accepted only while the supervisor is idle and no
-software request is in flight. Otherwise it is refused with PSLVERR and
-nothing changes. An accepted request sets busy, runs init first when the
-engine has not finished init since the last receive reset or training, and
-ends with the result in SW_RESULT, busy cleared and IRQ bit 4 set.
+the request engine. It is accepted only while the supervisor is idle, no
+software request is in flight and the command is not 0. Otherwise it is
+refused with PSLVERR and nothing changes. An accepted request sets busy and
+runs init first unless the engine has finished init since the last receive
+reset, training start or restart, and no command has failed or been stopped in
+flight since. It ends with the result in SW_RESULT, busy cleared and IRQ bit 4
+set.
 
 Where accesses meet
 ~~~~~~~~~~~~~~~~~~~
@@ -774,6 +793,8 @@ several tap edges in one good frame         tap order against the running sum
 responder and request engine changes in     one launch carries both
 one frame slot
 driver load pending at a transmit reset     the reset wins, no load
+frame-good pulse in the first cycle of      free: the frame is taken or
+mission                                     dropped
 ==========================================  ==================================
 
 Eye monitor
@@ -812,11 +833,14 @@ It falls as a closed eye opens, so it ranks settings where every height reads
 0.
 
 Ownership follows the supervisor: the hill climber in training, the
-background monitor in mission, software in idle.
+background monitor in mission, software in idle. A software window in flight
+when training starts runs to its end, and the climber's first window follows
+it.
 
 Dwell timing is fixed so that the reference model can replay the same symbol
 record. Let cycle ``T`` carry the start command, ``D = 2^(n - 1 + scale)``,
-``P = settle + D + 8`` and ``S_i = T + 1 + i * P``. Dwell ``i`` drives its code
+``P = settle + D + 8`` and ``S_i = T + 1 + i * P``. For a window started by
+EYE_CMD, ``T`` is the cycle after the access phase. Dwell ``i`` drives its code
 on ``afe_dac_code`` in cycles ``S_i`` to ``S_(i+1) - 1`` and counts the words
 on ``afe_dec`` and ``afe_err`` in cycles ``S_i + settle + 1`` to
 ``S_i + settle + D``. Those are the symbols that the front end sampled, one
@@ -834,15 +858,19 @@ hill climber's first window can start at once.
 
 In background mode the same rules hold in units of slot strobes instead of
 cycles. The strobe comes one cycle in 16, in cycles ``T + 16k`` for ``k`` from
-1, and the whole eye datapath advances only on a strobe.
+1, and the whole eye datapath advances only on a strobe. A dwell counts the
+words in the strobe cycles, and the code of dwell ``i`` changes in the cycle
+after strobe ``S_i - 1``, the code of dwell 0 in cycle ``T + 1`` as in the
+foreground.
 
 Hill climber
 ------------
 
 The climber first measures the partner's four presets in order: a preset
 handshake and a window each. The best preset has the best metric, the lower
-index winning a tie, and the partner is returned to it (unless it is preset
-3). Its metric becomes the recorded metric and all offsets are 0.
+index winning a tie, and the partner is returned to it (unless it is the last
+preset measured, where the partner already is). Its metric becomes the
+recorded metric and all offsets are 0.
 
 It then runs coordinate descent over c(-1), c(+1) and, when built, c(-2), in
 that order. The step ``s`` starts at 2. A move of step ``s`` on tap ``t`` in
@@ -861,12 +889,13 @@ Metric A is better than metric B when A's minimum height is greater, or when
 both minimum heights are 0 and A's closed-eye figure is lower. The recorded
 metric is replaced only by an accepted move. Before each move the climber
 stops if the windows used have reached the window budget or the handshakes
-used have reached the handshake budget, and reports the reason. Preset
-handshakes, steps and reverts all count as handshakes. A preset whose
-handshake or window lost lock in an earlier attempt of the same training is
-marked in a lock-breaking mask and skipped. The mask survives restarts. It is
-cleared by a receive reset, by STOP, on entering failed, and by a start that
-finds all four presets marked.
+used have reached the handshake budget, and reports the reason. When both
+budgets are reached, the reason is the window budget. Preset handshakes, steps
+and reverts all count as handshakes. A preset whose handshake or window lost
+lock in an earlier attempt of the same training is marked in a lock-breaking
+mask and skipped. The mask survives restarts. It is cleared by a receive
+reset, by STOP, on entering failed, and by a start that finds all four presets
+marked.
 
 A lock loss during coordinate descent marks a partner setting in the same
 way. A setting is the best preset index with the three offsets. A move of
