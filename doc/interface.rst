@@ -795,6 +795,8 @@ one frame slot
 driver load pending at a transmit reset     the reset wins, no load
 frame-good pulse in the first cycle of      free: the frame is taken or
 mission                                     dropped
+a wait's answer in the cycle its timer      the answer wins, and no expiry or
+expires                                     retry is counted
 ==========================================  ==================================
 
 Eye monitor
