@@ -16,15 +16,15 @@ Open design issues
   by its own transmit reset, still marks the setting of the move, although
   it held lock. That setting is then left out for the rest of the training
   (design review R4-7).
-- Layout (``make pnr``) adds 152 hold buffers, against 4,390 before the port
-  budget of the interface specification (Port timing), and the block has 17,488
+- Layout (``make pnr``) adds 185 hold buffers, against 4,390 before the port
+  budget of the interface specification (Port timing), and the block has 17,600
   cells instead of 21,732. Port delays of 0 took the flops outside the block
   as clocked by the ideal edge, while the registers behind the ports see the
   clock 60 to 180 ps later through the tree; the budget puts those flops
   behind a tree of the same kind. No hold violation is left to repair: the
-  152 buffers pad ``ser_tx_sym`` and ``drv_load``, whose hold at the fast
+  185 buffers pad ``ser_tx_sym`` and ``drv_load``, whose hold at the fast
   corner is narrow. The budget is a requirement on the integration, and the
-  narrowest margin is 7 ps of hold on the receive inputs at the fast corner,
+  narrowest margin is 6 ps of hold on the receive inputs at the fast corner,
   so a partner that launches at the root of the clock needs delay outside
   the block. One constraint file serves both corners, so the inputs take
   their slow-corner minimum delay and the outputs their fast-corner one. The
