@@ -7,6 +7,8 @@ module blt_req_engine_checker (
     input logic        start_blind,
     input logic        go_idle,
     input logic        cmd_valid,
+    input logic [ 1:0] cmd_type,
+    input logic [ 1:0] cmd_tap,
     input logic        cmd_ready,
     input logic        res_valid,
     input logic [ 2:0] res_code,
@@ -16,15 +18,18 @@ module blt_req_engine_checker (
     input logic        fail,
     input logic        timeout_pulse,
     input logic        retry_pulse,
-    input logic        handshake_pulse
+    input logic        handshake_pulse,
+    input logic [ 3:0] cfg_req_retries
 );
 
   localparam logic [2:0] ST_IDLE = 3'd0;
   localparam logic [2:0] ST_BLIND = 3'd1;
+  localparam logic [2:0] ST_INIT = 3'd2;
   localparam logic [2:0] ST_READY = 3'd3;
   localparam logic [2:0] ST_SEND = 3'd4;
   localparam logic [2:0] ST_HOLD = 3'd5;
   localparam logic [2:0] RES_FAILED = 3'd4;
+  localparam logic [1:0] CMD_PRESET = 2'd3;
 
   // REQUEST FIELD DECODE
   logic [3:0] tap_active;
@@ -147,14 +152,62 @@ module blt_req_engine_checker (
   // TIMER EXPIRIES
   // A counted expiry re-arms its wait or fails the request. An
   // expiry in the cycle that ends its wait is not counted.
+  logic command_preset_q;
+  logic [1:0] command_tap_q;
+  logic [2:0] last_state_q;
+  logic last_control_q;
+  logic [3:0] last_retries_q;
+  logic [4:0] retry_count_q;
+
+  wire [1:0] command_status = rx_sts_field[2*command_tap_q+:2];
+  wire all_not_updated = rx_sts_field[7:0] == 8'h00;
+  wire all_answered = rx_sts_field[1:0] != 2'b00 && rx_sts_field[3:2] != 2'b00 &&
+      rx_sts_field[5:4] != 2'b00 && rx_sts_field[7:6] != 2'b00;
+  wire answers = command_preset_q ? all_answered : command_status != 2'b00;
+  wire releases = command_preset_q ? all_not_updated : command_status == 2'b00;
+  wire wait_ends = frame_good && (state == ST_INIT && all_not_updated ||
+      state == ST_SEND && answers || state == ST_HOLD && releases);
+
+  // A pulse reports the cycle before it, so it belongs to the wait of the last
+  // state and is counted against the last cycle's retry limit.
+  wire in_wait = state == ST_INIT || state == ST_SEND || state == ST_HOLD;
+  wire same_wait = state == last_state_q && !last_control_q;
+  wire [4:0] retries_before = same_wait ? retry_count_q : 5'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_preset_q <= 1'b0;
+      command_tap_q    <= 2'd0;
+      last_state_q     <= ST_IDLE;
+      last_control_q   <= 1'b0;
+      last_retries_q   <= 4'd0;
+      retry_count_q    <= 5'd0;
+    end else begin
+      if (accept) begin
+        command_preset_q <= cmd_type == CMD_PRESET;
+        command_tap_q    <= cmd_tap;
+      end
+      last_state_q   <= state;
+      last_control_q <= control;
+      last_retries_q <= cfg_req_retries;
+      retry_count_q  <= retries_before + 5'(retry_pulse);
+    end
+  end
+
   a_expiry_takes_effect :
   assert property (@(posedge clk) disable iff (!rst_n) timeout_pulse |-> retry_pulse || fail);
 
   a_retry_same_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retry_pulse |-> state == $past(
-      state
-  ) && state != ST_IDLE && state != ST_READY);
+      retry_pulse |-> timeout_pulse && same_wait && in_wait);
+
+  a_retry_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_pulse |-> retries_before < 5'(last_retries_q));
+
+  a_wait_end_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_ends |=> !timeout_pulse && !retry_pulse);
 
   a_fail_reported :
   assert property (@(posedge clk) disable iff (!rst_n) fail |-> state == ST_IDLE);
@@ -181,6 +234,8 @@ bind blt_req_engine blt_req_engine_checker u_blt_req_engine_checker (
     .start_blind    (start_blind),
     .go_idle        (go_idle),
     .cmd_valid      (cmd_valid),
+    .cmd_type       (cmd_type),
+    .cmd_tap        (cmd_tap),
     .cmd_ready      (cmd_ready),
     .res_valid      (res_valid),
     .res_code       (res_code),
@@ -190,5 +245,6 @@ bind blt_req_engine blt_req_engine_checker u_blt_req_engine_checker (
     .fail           (fail),
     .timeout_pulse  (timeout_pulse),
     .retry_pulse    (retry_pulse),
-    .handshake_pulse(handshake_pulse)
+    .handshake_pulse(handshake_pulse),
+    .cfg_req_retries(cfg_req_retries)
 );

@@ -18,7 +18,12 @@ module blt_req_engine_formal (
     input wire [ 3:0] lock_mask
 );
 
+  localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_BLIND = 3'd1;
+  localparam [2:0] ST_INIT = 3'd2;
+  localparam [2:0] ST_SEND = 3'd4;
+  localparam [2:0] ST_HOLD = 3'd5;
+  localparam [1:0] CMD_PRESET = 2'd3;
 
   // START IN RESET
   reg first = 1'b1;
@@ -31,6 +36,9 @@ module blt_req_engine_formal (
   wire        res_valid;
   wire [15:0] tx_req_field;
   wire [ 2:0] state;
+  wire        fail;
+  wire        timeout_pulse;
+  wire        retry_pulse;
 
   blt_req_engine u_engine (
       .clk            (clk),
@@ -52,9 +60,9 @@ module blt_req_engine_formal (
       .state          (state),
       .init_done      (),
       .busy           (),
-      .fail           (),
-      .timeout_pulse  (),
-      .retry_pulse    (),
+      .fail           (fail),
+      .timeout_pulse  (timeout_pulse),
+      .retry_pulse    (retry_pulse),
       .handshake_pulse(),
       .cfg_req_timeout(cfg_req_timeout),
       .cfg_req_retries(cfg_req_retries),
@@ -125,6 +133,57 @@ module blt_req_engine_formal (
     end
   end
 
+  // END OF A WAIT
+  // Init has no timer during its initial hold, so its end needs no slot count
+  // here.
+  reg command_preset_q;
+  reg [1:0] command_tap_q;
+
+  wire [1:0] command_status = rx_sts_field[2*command_tap_q+:2];
+  wire all_not_updated = (rx_sts_field[7:0] == 8'h00);
+  wire all_answered = (rx_sts_field[1:0] != 2'b00) && (rx_sts_field[3:2] != 2'b00) &&
+      (rx_sts_field[5:4] != 2'b00) && (rx_sts_field[7:6] != 2'b00);
+  wire answers = command_preset_q ? all_answered : (command_status != 2'b00);
+  wire releases = command_preset_q ? all_not_updated : (command_status == 2'b00);
+  wire wait_ends = frame_good && (((state == ST_INIT) && all_not_updated) ||
+      ((state == ST_SEND) && answers) || ((state == ST_HOLD) && releases));
+
+  // RETRIES IN ONE WAIT
+  // A pulse reports the cycle before it, so it belongs to the wait of the last
+  // state and is counted against the last cycle's retry limit.
+  reg [2:0] last_state_q;
+  reg last_control_q;
+  reg [3:0] last_retries_q;
+  reg [4:0] retry_count_q;
+  reg wait_ended_q;
+
+  wire control = start_init || start_blind || go_idle;
+  wire in_wait = (state == ST_INIT) || (state == ST_SEND) || (state == ST_HOLD);
+  wire same_wait = (state == last_state_q) && !last_control_q;
+  wire [4:0] retries_before = same_wait ? retry_count_q : 5'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_preset_q <= 1'b0;
+      command_tap_q    <= 2'd0;
+      last_state_q     <= ST_IDLE;
+      last_control_q   <= 1'b0;
+      last_retries_q   <= 4'd0;
+      retry_count_q    <= 5'd0;
+      wait_ended_q     <= 1'b0;
+    end else begin
+      if (accept) begin
+        command_preset_q <= (cmd_type == CMD_PRESET);
+        command_tap_q    <= cmd_tap;
+      end
+      last_state_q   <= state;
+      last_control_q <= control;
+      last_retries_q <= cfg_req_retries;
+      retry_count_q  <= retries_before + {4'd0, retry_pulse};
+      wait_ended_q   <= wait_ends;
+    end
+  end
+
   // PROPERTIES
   always @* begin
     if (rst_n && !first) begin
@@ -142,6 +201,14 @@ module blt_req_engine_formal (
       // one command outstanding, each ended by exactly one result
       if (accept) assert (!outstanding_q || res_valid);
       if (res_valid) assert (outstanding_q);
+
+      // a counted expiry re-arms its wait or fails the request
+      if (timeout_pulse) assert (retry_pulse || fail);
+      if (retry_pulse) assert (timeout_pulse && same_wait && in_wait);
+      if (retry_pulse) assert (retries_before < {1'b0, last_retries_q});
+
+      // the end of a wait wins over its timer
+      if (wait_ended_q) assert (!timeout_pulse && !retry_pulse);
     end
   end
 
