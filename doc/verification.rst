@@ -415,11 +415,15 @@ gives UNKNOWN or ERROR and fails the target. All proofs below are unbounded.
 ==============  =========================================================  =============  ========
 proof           property                                                   engine         run time
 ==============  =========================================================  =============  ========
-request engine  at most one request level out, a level changes only        abc pdr        5 s
+request engine  at most one request level out, a level changes only        abc pdr        35 s
                 through hold, a request edge only after a good frame
                 reported not updated for the last request while hold
-                went out (the blind preset excepted), and one command
-                outstanding, ended by exactly one result
+                went out (the blind preset excepted), one command
+                outstanding, ended by exactly one result, every counted
+                timer expiry either a retry that stays in its wait or a
+                failure, at most REQ_RETRIES retries in one wait, and
+                no expiry or retry counted when the wait ends in the
+                cycle its timer expires
 responder       each request edge applied exactly once (one code in its    smtbmc         104 s
                 direction with updated, or refused and unchanged with      bitwuzla,
                 maximum or minimum), nothing changed but by an edge, a     k-induction,
@@ -446,9 +450,12 @@ deframer        lock exactly on LOCK_GOOD consecutive good frames in       abc p
 
 The run times are those of each proof in one ``make formal`` on 8 cores,
 which took 105 s in all with the proofs running in parallel and two
-simulations sharing the machine. In the CI run of ``.ci/run`` the five proof groups
+simulations sharing the machine. The request engine's is that of its proof
+run alone with its timer expiry properties, which took 20 s to 35 s with
+other jobs on the machine. In the CI run of ``.ci/run`` the five proof groups
 (request engine, responder, bundle, hill climber, deframer) took 3 s, 76 s,
-48 s, 3 s and 36 s, and ``make formal`` about 75 s in all.
+48 s, 3 s and 36 s, and ``make formal`` about 75 s in all. That run did
+not include the timer expiry properties.
 
 Assumptions
 ~~~~~~~~~~~
