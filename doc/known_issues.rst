@@ -16,6 +16,21 @@ Open design issues
   by its own transmit reset, still marks the setting of the move, although
   it held lock. That setting is then left out for the rest of the training
   (design review R4-7).
+- In background mode the eye monitor's done pulse and busy flag do not
+  follow the rule that the foreground timing holds in units of slot strobes
+  (interface specification, Eye monitor). The last step of a window is not
+  tied to a strobe, so done comes two cycles after strobe ``S_(j+1) - 1`` and
+  busy falls with it. This was found by reading the RTL. No test checks the
+  background done timing, and the specification does not yet state it.
+- An EYE_CMD start accepted in the cycle in which AUTO starts training gets
+  no PSLVERR, but no window runs and no done pulse or interrupt follows.
+  Where accesses meet has no row for it. This was found by reading the RTL
+  and has not been simulated.
+- A lock loss while the hill climber offers its first preset handshake after
+  a restart, with the request engine still in blind, appears to mark that
+  preset in the lock-breaking mask although it was never requested. The
+  specification does not say whether an offered handshake counts. This was
+  found by reading the RTL and has not been simulated.
 - Layout (``make pnr``) adds 185 hold buffers, against 4,390 before the port
   budget of the interface specification (Port timing), and the block has 17,600
   cells instead of 21,732. Port delays of 0 took the flops outside the block
