@@ -71,7 +71,7 @@ module beq_top_checker #(
 
   localparam int COEFS = NTAPS + 2;  // taps, then L, then h1
   localparam int MLSD_LAG = BEQ_LAT_DATA_MLSD - BEQ_LAT_DFE;
-  localparam int SWITCH_TO_MLSD_LAST = BEQ_SWITCH_FILL + BEQ_LAT_GAP;  // in progress to e + 46
+  localparam int SWITCH_TO_MLSD_LAST = BEQ_SWITCH_FILL + BEQ_LAT_GAP - 1;  // in progress to e + 46
   localparam int SWITCH_TO_DFE_LAST = BEQ_LAT_GAP - 1;  // in progress to e + 31
   localparam int MON_TAIL = BEQ_LAT_DISAGREE - BEQ_LAT_MON;  // monitor edge to the last result edge
   localparam int ADAPT_HISTORY = BEQ_LAT_UPDATE + 1;
