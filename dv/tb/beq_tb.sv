@@ -253,6 +253,18 @@ module beq_tb #(
     return path;
   endfunction
 
+  // STATUS as held after edge m: the mode in use and a switch in progress.
+  function automatic logic [1:0] expected_status(longint m);
+    bit in_use = MODE_RESET;
+    bit busy = 1'b0;
+    foreach (switch_edge[k]) begin
+      if (switch_edge[k] > m) break;
+      in_use = switch_to_mlsd[k];
+      busy = m <= switch_edge[k] + (switch_to_mlsd[k] ? SWITCH_TO_MLSD_LAST : SWITCH_TO_DFE_LAST);
+    end
+    return {busy, in_use};
+  endfunction
+
   function automatic int expected_drop_count(longint n);
     int count = 0;
     foreach (drop_event_edge[i]) if (drop_event_edge[i] >= drop_clear_edge && drop_event_edge[i] <= n) count++;
@@ -611,6 +623,15 @@ module beq_tb #(
                                                         status, mode_in_use));
   endtask
 
+  task automatic check_status();
+    logic [31:0] status;
+    logic [1:0]  expected;
+    reg_read(BEQ_REG_STATUS, status);
+    expected = expected_status(u_apb.done_edge - 1);
+    check(status == {30'd0, expected}, $sformatf("STATUS 0x%08h at edge %0d, expected 0x%08h", status, u_apb.done_edge,
+                                                 {30'd0, expected}));
+  endtask
+
   task automatic check_drop_count();
     logic [31:0] count;
     longint      earliest;
@@ -638,6 +659,7 @@ module beq_tb #(
   localparam int ACTION_STATUS_SWITCH = 3;
   localparam int ACTION_WRITE_REFUSED = 4;
   localparam int ACTION_READ = 5;
+  localparam int ACTION_STATUS = 6;
 
   longint action_edge[$];
   int     action_kind[$];
@@ -793,6 +815,7 @@ module beq_tb #(
                                                argument, data, 32'(value)));
         end
         ACTION_DROP_CHECK: check_drop_count();
+        ACTION_STATUS: check_status();
         ACTION_STATUS_SWITCH: begin
           logic [31:0] status;
           reg_read(BEQ_REG_STATUS, status);

@@ -576,6 +576,137 @@ task automatic test_mode_switch_gap();
                   drop_event_edge.size()));
 endtask
 
+// From DFE mode: MODE 1 at edge a - 1, so a switch to the MLSD at a, and 0
+// at a + 23, queued for a switch back at a + 47. MODE 1 again at a + k, then
+// 0 at a + 90. From k = 47 on the switch back starts and the 1 is queued
+// behind it (MLSD at a + 79, DFE at a + 126). Up to k = 46 the 1 cancels the
+// queued switch and the 0 at a + 90 starts one at a + 91. STATUS is read
+// every second edge, on even edges in one run and on odd ones in the next.
+task automatic test_mode_switch_queued();
+  int queued_write[] = '{45, 46, 47, 48, 49};
+  if (MLSD == 0) fail_now("mode switches need the MLSD build");
+  load_case(case_of("ch01_gain"));
+  if (u_case.words() < 200) fail_now($sformatf("case has %0d words, the switches need 200", u_case.words()));
+  foreach (queued_write[i]) for (int phase = 0; phase < 2; phase++) mode_queued_round(queued_write[i], phase);
+endtask
+
+task automatic mode_queued_round(input int k, input int phase);
+  longint s0;
+  longint a;
+  longint expected_edge[$];
+  bit     expected_mlsd[$];
+  bit     taken[longint];  // edges at which no further access can complete
+
+  $display("MODE 1 again at a + %0d, STATUS read from a - %0d", k, 8 - phase);
+  prepare_case(1'b0);
+  clear_counts();
+  s0 = edge_count + 3;
+  a = s0 + 20;
+  add_action(a - 1, ACTION_WRITE, BEQ_REG_MODE, 1);
+  add_action(a + 23, ACTION_WRITE, BEQ_REG_MODE, 0);
+  add_action(a + k, ACTION_WRITE, BEQ_REG_MODE, 1);
+  add_action(a + 90, ACTION_WRITE, BEQ_REG_MODE, 0);
+  foreach (action_edge[i]) for (int d = -1; d <= 1; d++) taken[action_edge[i] + d] = 1;
+
+  // STATUS at every second edge that the writes leave free
+  for (longint r = a - 8 + phase; r <= a + 180; r++)
+    if (!taken.exists(r)) begin
+      add_action(r, ACTION_STATUS, 0, 0);
+      taken[r + 1] = 1;
+    end
+
+  run_stream(s0);
+  report_stream(1'b0);
+  if (k >= 47) begin
+    expected_edge = '{a, a + 47, a + 79, a + 126};
+    expected_mlsd = '{1, 0, 1, 0};
+  end else begin
+    expected_edge = '{a, a + 91};
+    expected_mlsd = '{1, 0};
+  end
+  foreach (switch_edge[j]) $display("switch to %s at a + %0d", switch_to_mlsd[j] ? "MLSD" : "DFE", switch_edge[j] - a);
+  check(switch_edge.size() == expected_edge.size() + 1,
+        $sformatf("%0d switches, expected %0d after the one of the preparation", switch_edge.size(), expected_edge.size() + 1));
+  foreach (expected_edge[j])
+    if (j + 1 < switch_edge.size())
+      check(switch_edge[j+1] == expected_edge[j] && switch_to_mlsd[j+1] == expected_mlsd[j],
+            $sformatf("switch to %s at a + %0d, expected one to %s at a + %0d", switch_to_mlsd[j+1] ? "MLSD" : "DFE",
+                      switch_edge[j+1] - a, expected_mlsd[j] ? "MLSD" : "DFE", expected_edge[j] - a));
+  check(pcs_words == u_case.valid_words() - drop_event_edge.size(),
+        $sformatf("data port gave %0d valid words, expected %0d less %0d dropped", pcs_words, u_case.valid_words(),
+                  drop_event_edge.size()));
+  settle_mode();
+  check_drop_count();
+endtask
+
+// Random MODE writes and STATUS reads in traffic, from either mode. About
+// every second access is aimed at the first edge at which a new switch can
+// start or an edge either side of it, where a write meets a queued switch.
+// An aimed write inverts the register.
+task automatic test_mode_switch_random();
+  int rounds = 16;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  if (MLSD == 0) fail_now("mode switches need the MLSD build");
+  load_case(case_of("ch01_gain"));
+  if (u_case.words() < 200) fail_now($sformatf("case has %0d words, the switches need 200", u_case.words()));
+  for (int round = 0; round < rounds; round++) mode_random_round(round);
+endtask
+
+task automatic mode_random_round(input int round);
+  bit     start_mode = 1'($urandom_range(0, 1));
+  int     writes;
+  int     reads;
+  int     aimed;
+  longint s0;
+
+  prepare_case(start_mode);
+  clear_counts();
+  s0 = edge_count + 3;
+  fork
+    run_stream(s0);
+    mode_random_accesses(s0 + 4, s0 + u_case.words() - 60, start_mode, writes, reads, aimed);
+  join
+
+  report_stream(start_mode);
+  $display("round %0d from %s mode: %0d MODE writes (%0d aimed), %0d STATUS reads, %0d switches to MLSD, %0d to DFE, %0d dropped",
+           round, start_mode ? "MLSD" : "DFE", writes, aimed, reads, switches_to_mlsd, switches_to_dfe,
+           drop_event_edge.size());
+  check(pcs_words == u_case.valid_words() - drop_event_edge.size(),
+        $sformatf("data port gave %0d valid words, expected %0d less %0d dropped", pcs_words, u_case.valid_words(),
+                  drop_event_edge.size()));
+  settle_mode();
+  check_drop_count();
+endtask
+
+task automatic mode_random_accesses(input longint first, input longint last, input bit register, output int writes,
+                                    output int reads, output int aimed);
+  writes = 0;
+  reads = 0;
+  aimed = 0;
+  forever begin
+    longint earliest = edge_count + 2 > first ? edge_count + 2 : first;
+    longint at = earliest + $urandom_range(0, 40);
+    bit     aim = 1'b0;
+    if ($urandom_range(0, 1) == 0 && switch_busy_until + 2 >= earliest) begin
+      at = switch_busy_until + $urandom_range(0, 2);
+      if (at < earliest) at = earliest;
+      aim = 1'b1;
+    end
+    if (at > last) break;
+
+    if ($urandom_range(0, aim ? 3 : 2) == 0) begin
+      wait_edge(at - 2);
+      check_status();
+      reads++;
+    end else begin
+      register = aim ? !register : 1'($urandom_range(0, 1));
+      reg_write_at(at, BEQ_REG_MODE, {31'd0, register});
+      writes++;
+      if (aim) aimed++;
+    end
+  end
+endtask
+
 // A build without the MLSD refuses MODE = 1, before and during traffic.
 task automatic test_mode_refused();
   logic [31:0] data;
@@ -933,6 +1064,8 @@ task automatic run_test(input string name);
       "throughput":       test_throughput();
       "mode_switch":      test_mode_switch();
       "mode_switch_gap":  test_mode_switch_gap();
+      "mode_switch_queued": test_mode_switch_queued();
+      "mode_switch_random": test_mode_switch_random();
       "mode_refused":     test_mode_refused();
       "thr_en":           test_thr_en();
       "reg_reset":        test_reg_reset();
