@@ -82,6 +82,11 @@ Open design issues:
   second update after it. The rule keeps the late APB strobe out of the step
   shift, which missed the clock by 47.6 ps at full size when the update took
   the gear of its own edge.
+- The Python model's STATUS ends a mode switch one edge early: a STATUS
+  read completing at e + 47 after a switch to the MLSD (e + 32 to the DFE)
+  gets busy 0 from the model, where the specification and the RTL give 1. No
+  generated case reads STATUS at that edge, and the bench's own switch
+  prediction, which the mode tests check STATUS against, gives 1.
 - The clock-gate enables of the adaptation and the monitor come from
   registers outside their gates, but the elaboration check of synthesis
   still reports every register that feeds a gate enable. The 15 reports are
