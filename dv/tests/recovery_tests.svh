@@ -5,6 +5,7 @@ function automatic longint recovery_cycles(string name);
     "lock_recovery":           return 8000000;
     "engine_fail_no_lock":     return 100000;
     "engine_fail_in_training": return 100000;
+    "engine_answer_at_expiry": return 200000;
     "handshake_count":         return 3000000;
     "bg_abort":                return 600000;
     "slow_partner_done":       return 100000;
@@ -441,6 +442,202 @@ task automatic test_engine_fail_in_training();
   $display("restart %0d cycles after the freeze", delay);
   check(delay >= 15 * 12 && delay <= 21 * 12 + 24,
         $sformatf("restart %0d cycles after the freeze, expected (1 + 1) x 8 slots plus the reply", delay));
+endtask
+
+// ANSWER AT THE TIMER EXPIRY
+
+// The partner's statuses follow a script by frame number (its tx_frames at
+// the trailer): c(0) updated before block_end, so that init cannot end, all
+// four not updated from there, c(-1) updated from answer_at and not updated
+// again from release_at.
+bit          script_on = 0;
+int unsigned script_block_end = 0;
+int unsigned script_answer = 0;
+int unsigned script_release = 0;
+
+function automatic void script_statuses(int unsigned frame);
+  for (int t = 0; t < 4; t++) u_partner.p_sts[t] = STS_NOT_UPD;
+  if (frame < script_block_end) u_partner.p_sts[TAP_C0] = STS_UPDATED;
+  else if (frame >= script_answer && frame < script_release) u_partner.p_sts[TAP_CM1] = STS_UPDATED;
+endfunction
+
+// Each trailer sets the statuses of the next frame.
+initial forever begin
+  @(u_partner.tx_trailer_ev);
+  if (script_on) script_statuses(u_partner.tx_frames);
+end
+
+typedef enum {MEET_INIT, MEET_SEND, MEET_HOLD, MEET_KEPT} meet_wait_t;
+
+localparam int MEET_TIMEOUT = 3;        // REQ_TIMEOUT slots
+localparam int MEET_GO = 16;            // GO access, cycles after the reference trailer
+localparam int MEET_SAFE = 3;           // frame that ends init when another wait is met
+
+int meet_won [4];
+int meet_lost [4];
+
+function automatic string meet_name(meet_wait_t target);
+  case (target)
+    MEET_INIT: return "init";
+    MEET_SEND: return "send";
+    MEET_HOLD: return "hold";
+    default:   return "send with hold kept";
+  endcase
+endfunction
+
+// The reset is released at the same point of a 12-cycle grid every time, so
+// that only the partner's frame delay moves the slot ticks against its frames.
+task automatic meet_reset();
+  rx_rst_n = 1'b0;
+  rx_cycles(6);
+  do begin
+    rx_cycles(1);
+    #1;
+  end while (cycle % 12 != 0);
+  #(RX_PERIOD / 4.0);
+  rx_rst_n = 1'b1;
+endtask
+
+// One software increment of c(-1) after a receive reset, so that it runs
+// init. The met wait is answered in frame meet, counted from the reference
+// trailer, and the other waits one frame after they start.
+task automatic meet_point(input meet_wait_t target, input int shift, input int retries, input int phase);
+  int          periods;
+  int          meet;
+  int          block;
+  int          answer;
+  int          release_at;
+  int          waits;
+  int          expect_retries;
+  int unsigned first;
+  longint      reference;
+  longint      start;
+  longint      end_at;
+  logic [31:0] result;
+  logic [31:0] timeouts;
+  logic [31:0] retried;
+  logic [31:0] base_timeouts;
+  logic [31:0] base_retries;
+  bit          failed;
+  bit          won;
+  string       what;
+
+  periods = MEET_TIMEOUT * (retries + 1);
+  script_on = 0;
+  meet_reset();
+  rx_cycles(4);
+  write_reg(REG_REQ_TIMER, (32'(retries) << 16) | 32'(MEET_TIMEOUT));
+  write_reg(REG_HOLD_CFG, 32'h0010_0801);                  // HOLD_MIN 1, the others at reset
+  write_reg(REG_IRQ_ENABLE, 32'(1) << IRQ_SW_DONE);
+  wait_dut_lock(12 * 40);
+  read_reg(REG_CNT_TIMEOUT, base_timeouts);
+  read_reg(REG_CNT_RETRY, base_retries);
+
+  // schedule
+  case (target)
+    MEET_INIT: begin
+      meet = MEET_SAFE + periods - 2 + shift;
+      block = meet;
+      answer = meet + 1;
+      release_at = meet + 2;
+    end
+    MEET_HOLD: begin
+      block = MEET_SAFE;
+      answer = MEET_SAFE + 1;
+      meet = answer + periods + shift;
+      release_at = meet;
+    end
+    default: begin
+      block = MEET_SAFE;
+      meet = MEET_SAFE + periods + shift;
+      answer = meet;
+      release_at = meet + 1;
+    end
+  endcase
+  @(u_partner.tx_trailer_ev);
+  #1;
+  reference = cycle;
+  first = u_partner.tx_frames - 1;
+  script_block_end = first + block;
+  script_answer = first + answer;
+  script_release = (target == MEET_KEPT) ? '1 : first + release_at;
+  script_on = 1;
+  script_statuses(u_partner.tx_frames);
+
+  rx_cycles(MEET_GO - 3);
+  write_reg(REG_SW_REQ, 32'h8000_0005);                    // GO, increment c(-1)
+  start = cycle;
+  while (irq !== 1'b1 && cycle - start < 12 * (3 * periods + 16)) rx_cycles(1);
+  end_at = cycle;
+  read_reg(REG_SW_RESULT, result);
+  read_reg(REG_CNT_TIMEOUT, timeouts);
+  read_reg(REG_CNT_RETRY, retried);
+  timeouts -= base_timeouts;
+  retried -= base_retries;
+  failed = result[2:0] == RES_FAILED;
+  what = $sformatf("phase %0d, %s met in frame %0d", phase, meet_name(target), meet);
+  check(irq === 1'b1 && !result[8], $sformatf("%s: request not done after %0d cycles, SW_RESULT %08h", what,
+                                               end_at - start, result));
+
+  // The met wait is answered after its last re-arm, so it makes all its
+  // retries, and its last expiry fails the request unless the answer comes
+  // in or before that cycle. With the hold never released, a send that was
+  // answered is followed by a hold that runs out too, and the result comes
+  // a whole wait after the answer.
+  if (target == MEET_KEPT) begin
+    check(failed, $sformatf("%s: SW_RESULT %08h, expected failed", what, result));
+    won = end_at - (reference + 12 * meet) > 6 * periods;
+    waits = won ? 2 : 1;
+  end else begin
+    check(failed || result[2:0] == RES_UPDATED, $sformatf("%s: SW_RESULT %08h, expected updated or failed", what,
+                                                          result));
+    won = !failed;
+    waits = 1;
+  end
+  expect_retries = retries * waits;
+  check(timeouts == expect_retries + failed && retried == expect_retries,
+        $sformatf("%s: SW_RESULT %0d, CNT_TIMEOUT %0d, CNT_RETRY %0d, expected %0d and %0d", what, result[2:0],
+                  timeouts, retried, expect_retries + failed, expect_retries));
+  if (won) meet_won[target]++;
+  else meet_lost[target]++;
+  $display("cycle %0d: %s (shift %0d): result %0d after %0d cycles, CNT_TIMEOUT %0d, CNT_RETRY %0d, answer %s",
+           cycle, what, shift, result[2:0], end_at - start, timeouts, retried, won ? "won" : "lost");
+endtask
+
+// A wait's answer in the cycle its timer expires must win, and that expiry
+// is counted neither as a timeout nor as a retry. Every request starts from
+// a receive reset, so that it runs init. After each 12 requests the partner's
+// frames move by one cycle against the slot ticks, and in every phase the
+// answer of the met wait comes in each of three frames around its last
+// expiry, so that in one phase of the 12 it meets the expiry.
+task automatic test_engine_answer_at_expiry();
+  int retries;
+
+  retries = 0;
+  void'($value$plusargs("RETRIES=%d", retries));
+  #1;
+  partner_defaults();
+  power_on();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.resp_frozen = 1;
+
+  for (int phase = 0; phase < 12; phase++) begin
+    if (phase > 0) begin
+      u_partner.delay_words(1);
+      u_partner.wait_tx_frames(2);
+    end
+    for (int target = MEET_INIT; target <= MEET_KEPT; target++)
+      for (int shift = -1; shift <= 1; shift++) meet_point(meet_wait_t'(target), shift, retries, phase);
+  end
+
+  // the answer must have won and lost in the sweep, or it never met the expiry
+  for (int target = MEET_INIT; target <= MEET_KEPT; target++) begin
+    $display("%s: answer won %0d, lost %0d", meet_name(meet_wait_t'(target)), meet_won[target], meet_lost[target]);
+    check(meet_won[target] > 0 && meet_lost[target] > 0,
+          $sformatf("%s: the answer won %0d and lost %0d times, so it never met the expiry",
+                    meet_name(meet_wait_t'(target)), meet_won[target], meet_lost[target]));
+  end
 endtask
 
 // HANDSHAKE COUNT
@@ -1151,6 +1348,7 @@ task automatic run_recovery_test(input string name);
     "lock_recovery":           test_lock_recovery();
     "engine_fail_no_lock":     test_engine_fail_no_lock();
     "engine_fail_in_training": test_engine_fail_in_training();
+    "engine_answer_at_expiry": test_engine_answer_at_expiry();
     "handshake_count":         test_handshake_count();
     "bg_abort":                test_bg_abort();
     "slow_partner_done":       test_slow_partner_done();
