@@ -63,6 +63,33 @@ module blt_top_checker (
     end
   end
 
+  // LIMITS OF THE LAST RECEIVE CYCLES
+  // The responder takes the limits no earlier than cycle 0 of the reply
+  // latency table. Its status is on our port by the end of cycle 36 (word 11
+  // of the second frame, which starts by cycle 25), and its set is on the
+  // driver by the end of cycle 17 (captured by 14, loaded three cycles later).
+  // A status or a load is judged against the limits of every receive cycle in
+  // that span, plus one for the phase between the clocks.
+  localparam int STATUS_SPAN = 38;
+  localparam int LOAD_SPAN   = 19;
+
+  logic signed [6:0] past_min [0:STATUS_SPAN-1][0:3];    // entry k: k + 1 receive cycles ago
+  logic signed [6:0] past_max [0:STATUS_SPAN-1][0:3];
+  logic [8:0]        past_sum [0:STATUS_SPAN-1];
+  logic [5:0]        past_count = '0;                    // entries written
+
+  always @(posedge rx_clk) begin
+    past_min[0] <= limit_min;
+    past_max[0] <= limit_max;
+    past_sum[0] <= sum_max;
+    for (int k = 1; k < STATUS_SPAN; k++) begin
+      past_min[k] <= past_min[k-1];
+      past_max[k] <= past_max[k-1];
+      past_sum[k] <= past_sum[k-1];
+    end
+    if (past_count < 6'(STATUS_SPAN)) past_count <= past_count + 6'd1;
+  end
+
   // DRIVER BUS
 
   wire signed [6:0] drv [0:3];
@@ -85,18 +112,49 @@ module blt_top_checker (
   always @(posedge tx_clk)
     for (int t = 0; t < 4; t++) drv_last[t] <= drv[t];
 
+  wire [27:0] drv_last_bus = {drv_last[3], drv_last[2], drv_last[1], drv_last[0]};
+  wire [9:0]  drv_last_sum = 10'(magnitude(drv_last[0]) + magnitude(drv_last[1]) + magnitude(drv_last[2])
+                               + magnitude(drv_last[3]));
+
+  // After a transmit reset the set in use is sent again, and it was judged
+  // when it was first loaded.
+  logic [27:0] loaded_bus;
+  logic        loaded_once = 1'b0;
+
+  always @(posedge tx_clk)
+    if (tx_rst_n && drv_load) begin
+      loaded_bus  <= drv_bus;
+      loaded_once <= 1'b1;
+    end
+
   // A new value may lie outside the limits only when a limit was written
   // below the coefficient and the step moved it back towards the range.
-  function automatic bit tap_in_limits(int t);
-    if (drv[t] >= limit_min[t] && drv[t] <= limit_max[t]) return 1;
-    if (drv[t] == drv_last[t]) return 1;
-    if (drv[t] > limit_max[t]) return (drv_last[t] > drv[t]);
-    return (drv_last[t] < drv[t]);
+  function automatic bit tap_in_limits(logic signed [6:0] value, logic signed [6:0] last,
+                                       logic signed [6:0] low, logic signed [6:0] high);
+    if (value >= low && value <= high) return 1;
+    if (value == last) return 1;
+    if (value > high) return (last > value);
+    return (last < value);
   endfunction
 
-  wire load_in_limits = tap_in_limits(0) && tap_in_limits(1) && tap_in_limits(2) && tap_in_limits(3)
-                     && (drv_sum <= 10'(sum_max) || drv_sum <= 10'(magnitude(drv_last[0]) + magnitude(drv_last[1])
-                                                         + magnitude(drv_last[2]) + magnitude(drv_last[3])));
+  function automatic bit set_in_limits(logic [27:0] set, logic [27:0] last, logic [9:0] sum, logic [9:0] last_sum,
+                                       logic signed [6:0] low [0:3], logic signed [6:0] high [0:3],
+                                       logic [8:0] sum_limit);
+    for (int t = 0; t < 4; t++)
+      if (!tap_in_limits(set[7*t +: 7], last[7*t +: 7], low[t], high[t])) return 0;
+    return sum <= 10'(sum_limit) || sum <= last_sum;
+  endfunction
+
+  logic load_in_limits;
+
+  always_comb begin
+    load_in_limits = (loaded_once && drv_bus == loaded_bus)
+                  || set_in_limits(drv_bus, drv_last_bus, drv_sum, drv_last_sum, limit_min, limit_max, sum_max);
+    for (int k = 0; k < LOAD_SPAN - 1; k++)
+      if (k < int'(past_count)
+          && set_in_limits(drv_bus, drv_last_bus, drv_sum, drv_last_sum, past_min[k], past_max[k], past_sum[k]))
+        load_in_limits = 1;
+  end
 
   wire drv_changed = (drv[0] != drv_last[0]) || (drv[1] != drv_last[1])
                   || (drv[2] != drv_last[2]) || (drv[3] != drv_last[3]);
@@ -143,8 +201,7 @@ module blt_top_checker (
   logic [3:0]  frame_word;                    // index of the last word, when in_frame
   logic        in_frame;
   logic [15:0] last_req;
-  logic [15:0] last_sts;
-  logic [15:0] word_sts_held;
+  logic [15:0] last_sts = '0;                 // kept through a transmit reset
 
   // the word now on the port
   wire [3:0] word_index = (in_frame && frame_word != 4'(TRAILER_WORD)) ? frame_word + 4'd1 : 4'd0;
@@ -156,7 +213,6 @@ module blt_top_checker (
       in_frame   <= 1'b0;
       frame_word <= '0;
       last_req   <= '0;
-      last_sts   <= '0;
     end else begin
       if (in_frame && frame_word != 4'(TRAILER_WORD)) begin
         frame_word <= frame_word + 4'd1;
@@ -166,12 +222,12 @@ module blt_top_checker (
       end else begin
         in_frame   <= 1'b0;
       end
-      if (trailer_word) begin
-        last_req <= word_req;
-        last_sts <= word_sts;
-      end
+      if (trailer_word) last_req <= word_req;
     end
   end
+
+  // A status that stands through a transmit reset is not new after it.
+  always @(posedge tx_clk) if (tx_rst_n && trailer_word) last_sts <= word_sts;
 
   // REQUEST FIELD RULES
 
@@ -198,48 +254,40 @@ module blt_top_checker (
 
   // STATUS RULES
 
-  // A refusal by the sum limit is taken against the running sum in tap
-  // order, and a status stays while the request level repeats. Every other
-  // tap updated since may have lowered the sum by one, so only a new maximum
-  // or minimum is checked, with that much slack.
-  function automatic bit status_at_limit(int t, logic [15:0] statuses);
-    int slack;
+  // The framer samples the bundle's fields at word 8, and the driver loads a
+  // bundle three cycles after its capture, so the set sent with a trailer's
+  // status is the one on the driver in the cycle before the trailer word. A
+  // status stays while the request level repeats and other taps may step
+  // meanwhile, so only a new maximum or minimum is judged. A refusal by the sum
+  // limit is taken against the running sum in tap order, so each other tap
+  // reported updated may have lowered the sum by one after it.
+  function automatic bit status_at_limit(int t, logic [15:0] statuses, logic [27:0] set, logic [9:0] sum,
+                                         logic signed [6:0] low, logic signed [6:0] high, logic [8:0] sum_limit);
+    logic signed [6:0] value;
+    int                slack;
+    value = set[7*t +: 7];
     slack = 0;
     for (int u = 0; u < 4; u++) if (u != t && statuses[2*u +: 2] == STS_UPDATED) slack++;
     if (statuses[2*t +: 2] == STS_MAXIMUM)
-      return drv[t] >= limit_max[t] || (drv[t] >= 0 && int'(drv_sum) + slack >= int'(sum_max));
+      return value >= high || (value >= 0 && int'(sum) + slack >= int'(sum_limit));
     if (statuses[2*t +: 2] == STS_MINIMUM)
-      return drv[t] <= limit_min[t] || (drv[t] <= 0 && int'(drv_sum) + slack >= int'(sum_max));
+      return value <= low || (value <= 0 && int'(sum) + slack >= int'(sum_limit));
     return 1;
   endfunction
 
-  wire [3:0] limit_status;
-  wire [3:0] limit_ok;
-  genvar g;
-  generate
-    for (g = 0; g < 4; g++) begin : g_tap
-      assign limit_status[g] = word_sts[2*g+1] && word_sts[2*g +: 2] != last_sts[2*g +: 2];
-      assign limit_ok[g]     = status_at_limit(g, word_sts);
-    end
-  endgenerate
+  logic [3:0] limit_status;                   // new maximum or minimum in the trailer
+  logic [3:0] limit_ok;
 
-  logic [3:0] limit_pending;                  // limit status seen, at-limit not yet seen
-  logic [2:0] limit_age;
-
-  always @(posedge tx_clk or negedge tx_rst_n) begin
-    if (!tx_rst_n) begin
-      limit_pending <= '0;
-      limit_age     <= '0;
-    end else if (trailer_word) begin
-      limit_pending <= limit_status & ~limit_ok;
-      limit_age     <= '0;
-    end else begin
-      for (int t = 0; t < 4; t++) if (status_at_limit(t, word_sts_held)) limit_pending[t] <= 1'b0;
-      if (limit_age != 3'd7) limit_age <= limit_age + 3'd1;
+  always_comb begin
+    for (int t = 0; t < 4; t++) begin
+      limit_status[t] = word_sts[2*t+1] && word_sts[2*t +: 2] != last_sts[2*t +: 2];
+      limit_ok[t] = status_at_limit(t, word_sts, drv_last_bus, drv_last_sum, limit_min[t], limit_max[t], sum_max);
+      for (int k = 0; k < STATUS_SPAN - 1; k++)
+        if (k < int'(past_count) && status_at_limit(t, word_sts, drv_last_bus, drv_last_sum,
+                                              past_min[k][t], past_max[k][t], past_sum[k]))
+          limit_ok[t] = 1;
     end
   end
-
-  always @(posedge tx_clk) if (trailer_word) word_sts_held <= word_sts;
 
   // ASSERTIONS
 
@@ -309,7 +357,7 @@ module blt_top_checker (
       trailer_word |-> word_sts[15:9] == 7'b0)
     else fail("a_sts_reserved");
   a_sts_at_limit: assert property (@(posedge tx_clk) disable iff (!tx_rst_n)
-      (limit_age == 3'd4) |-> limit_pending == 4'b0)
+      trailer_word |-> (limit_status & ~limit_ok) == 4'b0)
     else fail("a_sts_at_limit");
 
 endmodule
