@@ -135,6 +135,27 @@ module blt_responder_checker (
       cfg_recovery
   ) && coef_valid && tap_status == 8'h00);
 
+  // LIMITS THE FRAME WAS SERVED WITH
+  // The responder takes the limits in the cycle of the frame-good pulse or
+  // the one after, and its outputs change in the cycle after that. A write in
+  // either of those two cycles may or may not count, so a step is judged
+  // against the looser of the two values and a refusal against the tighter.
+  logic [27:0] tap_min_d1, tap_min_d2;
+  logic [27:0] tap_max_d1, tap_max_d2;
+  logic [ 8:0] sum_max_d1, sum_max_d2;
+
+  always_ff @(posedge clk) begin
+    tap_min_d1 <= cfg_tap_min;
+    tap_min_d2 <= tap_min_d1;
+    tap_max_d1 <= cfg_tap_max;
+    tap_max_d2 <= tap_max_d1;
+    sum_max_d1 <= cfg_sum_max;
+    sum_max_d2 <= sum_max_d1;
+  end
+
+  wire [8:0] sum_max_loose = (sum_max_d1 > sum_max_d2) ? sum_max_d1 : sum_max_d2;
+  wire [8:0] sum_max_tight = (sum_max_d1 < sum_max_d2) ? sum_max_d1 : sum_max_d2;
+
   logic [3:0] stepped;
   logic [3:0] moved;
   int running[0:4];
@@ -146,7 +167,7 @@ module blt_responder_checker (
     for (int tap = 0; tap < 4; tap++) begin
       moved[tap] = coef[7*tap+:7] != coef_q[7*tap+:7];
       stepped[tap] = moved[tap] && !preset_s2 && !fallback_s2;
-      sum_full[tap] = running[tap] >= int'(cfg_sum_max);
+      sum_full[tap] = running[tap] >= int'(sum_max_tight);
       running[tap+1] = running[tap] + magnitude(value(coef, tap)) - magnitude(value(coef_q, tap));
     end
   end
@@ -187,8 +208,14 @@ module blt_responder_checker (
     for (genvar tap = 0; tap < 4; tap++) begin : g_tap
       wire signed [6:0] present = coef[7*tap+:7];
       wire signed [6:0] previous = coef_q[7*tap+:7];
-      wire signed [6:0] limit_min = cfg_tap_min[7*tap+:7];
-      wire signed [6:0] limit_max = cfg_tap_max[7*tap+:7];
+      wire signed [6:0] min_d1 = tap_min_d1[7*tap+:7];
+      wire signed [6:0] min_d2 = tap_min_d2[7*tap+:7];
+      wire signed [6:0] max_d1 = tap_max_d1[7*tap+:7];
+      wire signed [6:0] max_d2 = tap_max_d2[7*tap+:7];
+      wire signed [6:0] min_loose = (min_d1 < min_d2) ? min_d1 : min_d2;
+      wire signed [6:0] min_tight = (min_d1 > min_d2) ? min_d1 : min_d2;
+      wire signed [6:0] max_loose = (max_d1 > max_d2) ? max_d1 : max_d2;
+      wire signed [6:0] max_tight = (max_d1 < max_d2) ? max_d1 : max_d2;
       wire [1:0] status = tap_status[2*tap+:2];
 
       // A step moves by one code, stays within the tap limits and says updated.
@@ -200,26 +227,26 @@ module blt_responder_checker (
       // a step may only never move further outside.
       a_step_within_limits :
       assert property (@(posedge clk) disable iff (!rst_n)
-          stepped[tap] |-> (present >= limit_min || present > previous) &&
-          (present <= limit_max || present < previous));
+          stepped[tap] |-> (present >= min_loose || present > previous) &&
+          (present <= max_loose || present < previous));
 
       a_step_within_sum :
       assert property (@(posedge clk) disable iff (!rst_n) stepped[tap] && magnitude(
           int'(present)
       ) > magnitude(
           int'(previous)
-      ) |-> running[tap+1] <= int'(cfg_sum_max));
+      ) |-> running[tap+1] <= int'(sum_max_loose));
 
       // Maximum or minimum only at a limit or with the running sum at SUM_MAX.
       a_maximum_at_limit :
       assert property (@(posedge clk) disable iff (!rst_n)
           good_s2 && edge_s2[tap] && status == STS_MAXIMUM |->
-          !moved[tap] && (previous >= limit_max || (previous >= 0 && sum_full[tap])));
+          !moved[tap] && (previous >= max_tight || (previous >= 0 && sum_full[tap])));
 
       a_minimum_at_limit :
       assert property (@(posedge clk) disable iff (!rst_n)
           good_s2 && edge_s2[tap] && status == STS_MINIMUM |->
-          !moved[tap] && (previous <= limit_min || (previous <= 0 && sum_full[tap])));
+          !moved[tap] && (previous <= min_tight || (previous <= 0 && sum_full[tap])));
 
       a_refusal_only_on_edge :
       assert property (@(posedge clk) disable iff (!rst_n)
