@@ -20,6 +20,8 @@ function automatic longint default_cycles(string name);
     "restart_causes": return 400000;
     "hs_stress":      return 200000;
     "restart_in_handshake": return 600000;
+    "refusal_at_load": return 150000;
+    "limit_lowered_in_flight": return 100000;
     default:          return 100000;
   endcase
 endfunction
@@ -1229,6 +1231,231 @@ task automatic test_hs_stress();
            frames, u_partner.tx_corrupted, rounds, u_shadow.resp_edges);
 endtask
 
+// REFERENCE RESPONDER
+
+// The reference responder starts as link_up leaves ours: last request hold,
+// coefficients not valid.
+function automatic void reference_start();
+  u_shadow.load_defaults();
+  u_shadow.resp_last_known = 1;
+  u_shadow.resp_last_req = 16'h0000;
+  u_shadow.pc_valid = 0;
+endfunction
+
+function automatic logic [7:0] reference_statuses();
+  return {u_shadow.p_sts[3], u_shadow.p_sts[2], u_shadow.p_sts[1], u_shadow.p_sts[0]};
+endfunction
+
+function automatic logic [27:0] reference_set();
+  return {u_shadow.pc[3], u_shadow.pc[2], u_shadow.pc[1], u_shadow.pc[0]};
+endfunction
+
+task automatic reference_field(input logic [15:0] request);
+  u_shadow.respond(request);
+  case_field(request, reference_statuses(), u_shadow.pc_valid, reference_set());
+endtask
+
+// Status field of a trailer word on the serializer port, or -1 for any other
+// word. A trailer has its last 48 symbols in PAM2 and a matching CRC.
+function automatic int trailer_status(logic [223:0] word);
+  logic [15:0] request;
+  logic [15:0] status;
+  logic [15:0] crc;
+  for (int l = TRAILER_LANE; l < LANES; l++) if (word[2*l]) return -1;
+  for (int i = 0; i < 16; i++) begin
+    request[15-i] = word[2*(TRAILER_LANE + i) + 1];
+    status[15-i] = word[2*(TRAILER_LANE + 16 + i) + 1];
+    crc[15-i] = word[2*(TRAILER_LANE + 32 + i) + 1];
+  end
+  return (crc == u_partner.crc16({request, status})) ? int'(status) : -1;
+endfunction
+
+// REFUSAL IN FLIGHT AT A DRIVER LOAD
+
+// Each round serves preset 3 (sum 48), refuses one frame of c(-1) decrement
+// with minimum at the sum limit, and then takes c(-2) from 2 to 1. The clock
+// offset moves our frames across the partner's by one cycle in 5,000, so over
+// the rounds the trailer that carries the minimum meets the driver load of
+// the next set.
+task automatic test_refusal_at_load();
+  logic [15:0] round [12] = '{16'h0000, 16'h0000, 16'h0700, 16'h0700, 16'h0700, 16'h0000, 16'h0000,
+                              16'h0000, 16'h0008, 16'h0002, 16'h0002, 16'h0002};
+  logic [27:0] preset_set;
+  logic [27:0] stepped_set;
+  logic [7:0]  sent_statuses [$];      // reference statuses, one for each field sent
+  int          matched;
+  int          rounds;
+  int          meetings;
+  int          minimum_seen;
+  bit          running;
+  rounds = 440;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  preset_set = preset_bus(3);
+  stepped_set = step_bus(preset_set, TAP_CM2, -1);
+  link_up();
+  reference_start();
+  sent_statuses.push_back(8'h00);
+  matched = 0;
+  meetings = 0;
+  minimum_seen = 0;
+  running = 1;
+  drv_allowed.delete();
+  drv_allowed.push_back(drv_bus);
+  drv_allowed.push_back(preset_set);
+  drv_allowed.push_back(stepped_set);
+  drv_check_on = 1;
+
+  fork
+    // the partner's fields, set after each trailer for the next frame
+    begin
+      for (int r = 0; r < rounds; r++) begin
+        for (int i = 0; i < 12; i++) begin
+          @(u_partner.tx_trailer_ev);
+          u_partner.tx_req = round[i];
+          if (r > 0 && i == 1)
+            check(drv_bus == stepped_set, $sformatf("round %0d: driver %h after the c(-2) step", r, drv_bus));
+          if (i == 8)
+            check(drv_bus == preset_set, $sformatf("round %0d: driver %h after preset 3", r, drv_bus));
+        end
+      end
+      @(u_partner.tx_trailer_ev);
+      u_partner.tx_req = 16'h0000;
+      u_partner.wait_tx_frames(6);
+      running = 0;
+    end
+
+    // the reference takes every field as it leaves
+    while (running) begin
+      @(u_partner.tx_trailer_ev);
+      if (!u_partner.tx_trailer_bad) begin
+        u_shadow.respond(u_partner.tx_trailer_req);
+        sent_statuses.push_back(reference_statuses());
+      end
+    end
+
+    // Our statuses follow the reference in order. Each is that of one of the
+    // last four fields sent, because the reply is in our first or second
+    // frame after receipt.
+    while (running) begin
+      logic [7:0] received;
+      int         first;
+      bit         found;
+      @(u_partner.rx_good_ev);
+      received = u_partner.rx_sts[7:0];
+      first = sent_statuses.size() - 4;
+      if (first < matched) first = matched;
+      found = 0;
+      for (int j = first; j < sent_statuses.size() && !found; j++) begin
+        if (sent_statuses[j] == received) begin
+          matched = j;
+          found = 1;
+        end
+      end
+      check(found, $sformatf("our status %h is not the reference status of a recent field", received));
+      if (received[2*TAP_CM1 +: 2] == STS_MINIMUM) minimum_seen++;
+    end
+
+    // a driver load in the cycle of the trailer that carries the minimum
+    while (running) begin
+      int status;
+      @(posedge tx_clk);
+      status = trailer_status(ser_tx_sym);
+      if (tx_rst_n && drv_load && status >= 0 && status[2*TAP_CM1 +: 2] == STS_MINIMUM) meetings++;
+    end
+  join
+  drv_check_on = 0;
+
+  expect_local(stepped_set, 1, 8'h00);
+  check(drv_bus == stepped_set, $sformatf("driver %h at the end", drv_bus));
+  check(meetings > 0, "no trailer with the minimum met a driver load");
+  $display("refusal at load: %0d rounds, minimum received %0d times, %0d times in the cycle of a driver load",
+           rounds, minimum_seen, meetings);
+endtask
+
+// LIMIT LOWERED WHILE A STEP CROSSES
+
+// With SUM_LIMIT 60 the set (0, 8, 40, 5) takes c(+1) to 6, sum 54, and
+// SUM_LIMIT 53 is written with its access phase a swept number of receive
+// cycles after the last trailer word of that frame is sampled at afe_dec.
+// From 8 cycles on the write comes after the responder's reply, and the step
+// stands while the set crosses to the driver. An earlier write may reach the
+// responder first, which then refuses the step with maximum, and a write is
+// never first where an earlier one was not. After a step taken, a raising
+// step is refused at the lowered sum and a lowering one is taken.
+task automatic test_limit_lowered_in_flight();
+  int first_delay;
+  int last_refused;
+  first_delay = 0;
+  void'($value$plusargs("FIRST_DELAY=%d", first_delay));
+  last_refused = first_delay - 1;
+  link_up();
+  reference_start();
+  drv_allowed.delete();
+  drv_allowed.push_back(drv_bus);
+  drv_check_on = 1;
+  write_reg(REG_SUM_LIMIT, 32'd60);
+  u_shadow.sum_max = 60;
+
+  reference_field(16'h0100);
+  reference_field(16'h0000);
+  repeat (8) begin
+    reference_field(16'h0004);
+    reference_field(16'h0000);
+  end
+  repeat (5) begin
+    reference_field(16'h0040);
+    reference_field(16'h0000);
+  end
+  check(reference_set() == coef_bus(0, 8, 40, 5), $sformatf("reference set %h before the sweep", reference_set()));
+
+  for (int delay = first_delay; delay <= 31; delay++) begin
+    realtime     sent;
+    logic [15:0] second;
+    logic [15:0] third;
+    bit          refused;
+    drv_allowed.push_back(step_bus(reference_set(), TAP_CP1, 1));
+    fork
+      u_partner.send_field(16'h0040, sent);
+      begin
+        do @(u_partner.tx_frame_done_ev);
+        while (u_partner.tx_trailer_req != 16'h0040 || u_partner.tx_trailer_bad);
+        rx_cycles(delay);
+        write_reg(REG_SUM_LIMIT, 32'd53);
+      end
+    join
+    u_partner.wait_frames_after(sent + (AFE_LATENCY + 1) * RX_PERIOD + tx_period, 2, second);
+    u_partner.wait_good_frames(1);
+    third = u_partner.rx_sts;
+
+    // the reference takes the step with the limit the responder used
+    refused = second[2*TAP_CP1 +: 2] == STS_MAXIMUM;
+    if (refused) u_shadow.sum_max = 53;
+    u_shadow.respond(16'h0040);
+    u_shadow.sum_max = 53;
+    check(second[7:0] == reference_statuses() && third[7:0] == reference_statuses(),
+          $sformatf("delay %0d: status %h then %h, expected %h", delay, second[7:0], third[7:0], reference_statuses()));
+    check(drv_bus == reference_set(), $sformatf("delay %0d: driver %h, expected %h", delay, drv_bus, reference_set()));
+    expect_local(reference_set(), 1, reference_statuses());
+    if (refused) begin
+      check(delay < 8 && last_refused == delay - 1,
+            $sformatf("step refused with the write %0d cycles after receipt, the last refusal at %0d", delay, last_refused));
+      last_refused = delay;
+    end
+
+    reference_field(16'h0000);
+    if (!refused) begin
+      reference_field(16'h0040);
+      reference_field(16'h0000);
+      reference_field(16'h0080);
+      reference_field(16'h0000);
+    end
+    write_reg(REG_SUM_LIMIT, 32'd60);
+    u_shadow.sum_max = 60;
+  end
+  drv_check_on = 0;
+  $display("limit lowered in flight: the step refused for writes up to %0d cycles after receipt", last_refused);
+endtask
+
 // RANDOM START STATE
 
 task automatic test_random_start();
@@ -1258,6 +1485,8 @@ task automatic run_test(input string name);
     "restart_causes": test_restart_causes();
     "hs_stress":      test_hs_stress();
     "restart_in_handshake": test_restart_in_handshake();
+    "refusal_at_load": test_refusal_at_load();
+    "limit_lowered_in_flight": test_limit_lowered_in_flight();
     default:          check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
