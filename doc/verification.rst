@@ -71,7 +71,7 @@ Measured by ``make coverage`` in the CI run of ``.ci/run``:
 =========  ====  ==========================  ========================
 build      runs  lines                       branches
 =========  ====  ==========================  ========================
-default    83    1,567 of 1,573 (99.6%)      454 of 458 (99.1%)
+default    90    1,570 of 1,573 (99.8%)      455 of 458 (99.3%)
 no_bg      14    1,468 of 1,542 (95.2%)      421 of 444 (94.8%)
 no_cm2     12    1,484 of 1,573 (94.3%)      433 of 458 (94.5%)
 =========  ====  ==========================  ========================
