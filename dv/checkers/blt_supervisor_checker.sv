@@ -71,29 +71,52 @@ module blt_supervisor_checker (
   else $error("supervisor: blind recovery without a training start");
 
   // RESTART BOOKKEEPING
-  // A limit lowered below the running count is allowed to leave the count
-  // above it until the next restart, so the check pauses until then.
-  logic limit_lowered_q;
+  // The supervisor compares the count with MAX_RESTARTS only at a restart, so a
+  // limit written below the count leaves it above until the next restart or start.
+  logic       counting;
+  logic       above_limit;
+  logic [7:0] count_d;
+  logic [3:0] limit_d;
+  logic       limit_drop;
+  logic       limit_lowered_q;
+
+  assign counting    = (state != SUP_IDLE) && (state != SUP_FAILED);
+  assign above_limit = restart_count > {4'd0, cfg_max_restarts};
+  assign limit_drop  = counting && (cfg_max_restarts < limit_d) && above_limit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_d         <= 8'd0;
+      limit_d         <= 4'd0;
       limit_lowered_q <= 1'b0;
-    end else if (restart_pulse || train_start) begin
-      limit_lowered_q <= 1'b0;
-    end else if (restart_count > {4'd0, cfg_max_restarts}) begin
-      limit_lowered_q <= 1'b1;
+    end else begin
+      count_d <= restart_count;
+      limit_d <= cfg_max_restarts;
+      if (limit_drop) begin
+        limit_lowered_q <= 1'b1;
+      end else if (restart_pulse || train_start) begin
+        limit_lowered_q <= 1'b0;
+      end
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || limit_lowered_q)
-      (state != SUP_FAILED) && !$rose(
-      restart_count > {4'd0, cfg_max_restarts}
-  ) |-> restart_count <= {4'd0, cfg_max_restarts})
-  else $error("supervisor: restart count %0d above the limit outside failed", restart_count);
-
+  // Idle and failed keep the count of the last restart until START.
   assert property (@(posedge clk) disable iff (!rst_n)
-      restart_pulse && (state != SUP_FAILED) |-> restart_count <= {4'd0, cfg_max_restarts})
+      counting && !limit_drop && !limit_lowered_q |-> !above_limit)
+  else
+    $error("supervisor: restart count %0d above the limit outside idle and failed", restart_count);
+
+  // The restart was decided against the limit of the cycle before its pulse.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restart_pulse && (state != SUP_FAILED) |-> restart_count <= {4'd0, limit_d})
   else $error("supervisor: restart past the limit did not fail");
+
+  // No restart is counted in idle. The count holds from the STOP that enters
+  // idle, and the start that leaves idle can only clear it.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == SUP_IDLE) || (state_d == SUP_IDLE) |->
+      (restart_count == count_d) || ((state != SUP_IDLE) && (restart_count == 8'd0)))
+  else $error("supervisor: restart count changed in idle");
 
   assert property (@(posedge clk) disable iff (!rst_n) failed_entered |-> state == SUP_FAILED)
   else $error("supervisor: failed pulse outside failed");
