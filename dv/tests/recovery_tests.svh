@@ -15,6 +15,7 @@ function automatic longint recovery_cycles(string name);
     "fallback_in_hold":        return 200000;
     "fallback_next_command":   return 100000;
     "fallback_step_refused":   return 100000;
+    "stop_at_failed_entry":    return 200000;
     default:                   return 0;
   endcase
 endfunction
@@ -1341,6 +1342,183 @@ task automatic test_fallback_in_hold();
   end
 endtask
 
+// STOP AT THE FAILED ENTRY
+
+localparam int STOP_SWEEP = 40;         // STOP offsets tried around the failed entry
+localparam int STOP_EARLY = 20;         // of which before the reference entry
+
+// Returns 1 ps after rising edge `target` of the bench's edge count, so that
+// a transfer started there completes its access phase three edges later. The
+// bus probes count an access only after its edge, so a write is followed by
+// 1 ps before its edge is read.
+task automatic wait_edge(input longint target);
+  #1;
+  while (edge_count < target) begin
+    @(posedge rx_clk);
+    #1;
+  end
+endtask
+
+// One START at slot phase `phase` (its access edge modulo 12) and, when
+// stop_offset is not negative, a STOP with its access edge stop_offset
+// cycles later. The failed interrupt is the only one enabled, so a rise of
+// irq shows that failed was entered, and its edge dates the entry.
+task automatic stop_trial(input int phase, input int stop_offset, input longint settle, output bit entered,
+                          output longint entry);
+  logic [31:0] status;
+  logic [31:0] flags;
+  logic [31:0] restarts;
+  longint      start;
+  string       what;
+
+  what = (stop_offset < 0) ? $sformatf("phase %0d without STOP", phase)
+                           : $sformatf("phase %0d, STOP %0d cycles after START", phase, stop_offset);
+
+  // known state
+  write_reg(REG_CTRL, 32'(1) << CTRL_STOP);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  write_reg(REG_CNT_RESTART, 32'd0);
+  wait_edge(edge_count + 3);
+  start = edge_count + 3;
+  start += (phase - start % 12 + 12) % 12;
+  wait_edge(start - 3);
+  check(irq === 1'b0, $sformatf("%s: irq %b before START", what, irq));
+  write_reg(REG_CTRL, 32'(1) << CTRL_START);
+  #1;
+  check(write_edge[REG_CTRL] == start, $sformatf("%s: START at edge %0d, placed at %0d", what,
+                                                 write_edge[REG_CTRL], start));
+
+  // START clears the count
+  for (int i = 0; i < 4; i++) begin
+    read_reg(REG_STATUS, status);
+    if (status[2:0] != SUP_IDLE) break;
+  end
+  check(status[2:0] == SUP_TRAIN && status[23:16] == 0 && !status[8],
+        $sformatf("%s: STATUS %08h after START, expected training, count 0, no lock", what, status));
+
+  if (stop_offset >= 0) begin
+    check(edge_count <= start + stop_offset - 3, $sformatf("%s: too late to place the STOP", what));
+    wait_edge(start + stop_offset - 3);
+    write_reg(REG_CTRL, 32'(1) << CTRL_STOP);
+    #1;
+    check(write_edge[REG_CTRL] == start + stop_offset, $sformatf("%s: STOP at edge %0d, placed at %0d", what,
+                                                                 write_edge[REG_CTRL], start + stop_offset));
+  end
+  wait_edge(start + settle);
+  entered = irq_rise_edge > start;
+  entry = entered ? irq_rise_edge - start : -1;
+
+  // without STOP, failed holds until the STOP that ends the trial
+  if (stop_offset < 0) begin
+    read_reg(REG_STATUS, status);
+    check(entered, $sformatf("%s: no failed interrupt within %0d cycles of START", what, settle));
+    check(status[2:0] == SUP_FAILED, $sformatf("%s: state %0d, expected failed", what, status[2:0]));
+    write_reg(REG_CTRL, 32'(1) << CTRL_STOP);
+    rx_cycles(4);
+  end
+
+  // either failed was entered before the STOP, or the STOP came first
+  read_reg(REG_STATUS, status);
+  read_reg(REG_IRQ_STATUS, flags);
+  read_reg(REG_CNT_RESTART, restarts);
+  check(status[2:0] == SUP_IDLE, $sformatf("%s: state %0d after STOP, expected idle", what, status[2:0]));
+  if (entered)
+    check(status[23:16] == 1 && status[6:4] == CAUSE_NO_LOCK && flags[IRQ_FAILED] && restarts[15:0] == 1,
+          $sformatf("%s: failed entered, then STATUS %08h, IRQ_STATUS %02h, CNT_RESTART %0d (expected count 1, %s",
+                    what, status, flags, restarts, "cause 2, the failed flag and one restart)"));
+  else
+    check(status[23:16] == 0 && !flags[IRQ_FAILED] && restarts[15:0] == 0,
+          $sformatf("%s: stopped before failed, then STATUS %08h, IRQ_STATUS %02h, CNT_RESTART %0d (expected %s",
+                    what, status, flags, restarts, "count 0, no failed flag and no restart)"));
+endtask
+
+// MAX_RESTARTS is 0 and LOCK_TIMEOUT 4 slots with the partner silent, so the
+// first restart (lock not acquired) enters failed on the fourth slot tick
+// after START. For each of the 12 slot phases of the START, a trial without
+// STOP dates the failed entry by irq, and STOP is then swept over 40 cycles
+// around it. The first offset at which failed is entered has the STOP one
+// cycle later than an offset at which it was not, so failed lasts exactly one
+// cycle there. Every phase must show that boundary, at the same offset from
+// the entry.
+task automatic test_stop_at_failed_entry();
+  logic [31:0] data;
+  bit          entered;
+  longint      entry;
+  longint      reference [12];
+  longint      boundary [12];
+  int          met;
+  int          failed_trials;
+  int          stopped_trials;
+
+  #1;
+  partner_defaults();
+  power_on();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  read_reg(REG_STATUS, data);
+  check(data[2:0] == SUP_IDLE, $sformatf("state %0d at lock, expected idle", data[2:0]));
+
+  u_partner.go_silent();
+  for (int i = 0; i < 40 && data[8]; i++) begin
+    rx_cycles(12);
+    read_reg(REG_STATUS, data);
+  end
+  check(!data[8], "still locked to a silent partner");
+  write_reg(REG_RESTART_CFG, 32'd0);
+  write_reg(REG_LOCK_TIMER, 32'd4);
+  write_reg(REG_HOLD_CFG, 32'h0010_0404);
+  write_reg(REG_REQ_TIMER, 32'h0001_0020);
+  write_reg(REG_IRQ_ENABLE, 32'(1) << IRQ_FAILED);
+
+  met = 0;
+  failed_trials = 0;
+  stopped_trials = 0;
+  for (int phase = 0; phase < 12; phase++) begin
+    int first;
+    bit ordered;
+
+    stop_trial(phase, -1, 12 * 8, entered, reference[phase]);
+    if (!entered) return;
+    first = -1;
+    ordered = 1;
+    for (int offset = 0; offset < STOP_SWEEP; offset++) begin
+      stop_trial(phase, int'(reference[phase]) - STOP_EARLY + offset, reference[phase] + 24, entered, entry);
+      if (entered) begin
+        failed_trials++;
+        check(entry == reference[phase], $sformatf("phase %0d: failed entered %0d cycles after START, %0d without STOP",
+                                                   phase, entry, reference[phase]));
+        if (first < 0) first = offset;
+      end else begin
+        stopped_trials++;
+        if (first >= 0) ordered = 0;
+      end
+    end
+    check(ordered, $sformatf("phase %0d: a later STOP kept the supervisor out of failed", phase));
+    boundary[phase] = first - STOP_EARLY;
+    if (first > 0 && ordered) met++;
+    else check(0, $sformatf("phase %0d: the STOP sweep never met the failed entry (first entry at sweep offset %0d)",
+                            phase, first));
+    $display("phase %0d: failed %0d cycles after START, first STOP that lets it in is %0d cycles from it", phase,
+             reference[phase], boundary[phase]);
+  end
+
+  // one expiry per slot phase, the STOP boundary fixed against it
+  reference.sort();
+  for (int phase = 1; phase < 12; phase++)
+    check(reference[phase] == reference[phase - 1] + 1,
+          $sformatf("failed entries %0d and %0d cycles after START in neighbouring phases", reference[phase - 1],
+                    reference[phase]));
+  check(reference[0] > 3 * 12 && reference[11] <= 4 * 12 + 12,
+        $sformatf("failed entered %0d to %0d cycles after START, LOCK_TIMEOUT is 4 slots", reference[0],
+                  reference[11]));
+  foreach (boundary[phase])
+    check(boundary[phase] == boundary[0], $sformatf("phase %0d: STOP boundary %0d, phase 0 has %0d", phase,
+                                                    boundary[phase], boundary[0]));
+  $display("STOP sweep: %0d trials entered failed, %0d stopped first, failed for exactly one cycle in %0d of 12 phases",
+           failed_trials, stopped_trials, met);
+  check(met > 0, "the STOP sweep never met the failed entry");
+endtask
+
 // TEST SELECTION
 
 task automatic run_recovery_test(input string name);
@@ -1358,6 +1536,7 @@ task automatic run_recovery_test(input string name);
     "fallback_in_hold":        test_fallback_in_hold();
     "fallback_next_command":   test_fallback_next_command();
     "fallback_step_refused":   test_fallback_step_refused();
+    "stop_at_failed_entry":    test_stop_at_failed_entry();
     default:                   check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
