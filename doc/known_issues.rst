@@ -49,6 +49,37 @@ Open design issues
   fast-corner values, and -200 and -170 ps on the outputs) kept 3,023 hold
   buffers.
 
+Testbench weaknesses
+--------------------
+
+These were found by running the listed tests on seeds outside the lists and
+at clock offsets that the lists do not use. The RTL behaves as the interface
+specification says in every case, and the lines of the lists pass.
+
+- ``lock_recovery`` with the options of its first line fails at +200 and
+  -200 ppm on most seeds, the list's seed 1 at +200 ppm among them, with
+  "blind preset requests 0, expected 0,2". The test counts a preset request
+  as blind only if our deframer has not locked since the last restart. At
+  these offsets the partner's frames come back and we relock a few cycles
+  before the second blind pass's preset 2 reaches the partner, although a
+  blind pass does not read lock. The test should tell blind requests by the
+  request engine's pass instead.
+- ``restart_in_handshake`` at +200 ppm fails on some seeds with "partner ...
+  after the climber's first preset". The last frame that still carries the
+  software preset request can reach the partner after the test has begun to
+  watch for the climber's first preset, because the transmit side takes the
+  new field only at its next bundle launch. The list runs the test at 0 and
+  -200 ppm only.
+- The restart count stays far below the default MAX_RESTARTS of 8 in the
+  top-level and recovery tests that keep that default. With a monitor of the
+  count, ``tx_reset_sweep``, ``ppm_traffic``, ``restart_causes``,
+  ``restart_in_handshake``, ``retrain``, ``random_start`` and ``hs_case``
+  reached at most 4 and never entered failed. Failed is tested with
+  MAX_RESTARTS programmed low.
+- The supervisor checker's messages print the signals after the clock edge,
+  so an illegal edge into a new state reads as an edge from that state to
+  itself. The assertions themselves sample before the edge.
+
 Missed targets
 --------------
 
