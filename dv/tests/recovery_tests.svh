@@ -1347,10 +1347,7 @@ endtask
 localparam int STOP_SWEEP = 40;         // STOP offsets tried around the failed entry
 localparam int STOP_EARLY = 20;         // of which before the reference entry
 
-// Returns 1 ps after rising edge `target` of the bench's edge count, so that
-// a transfer started there completes its access phase three edges later. The
-// bus probes count an access only after its edge, so a write is followed by
-// 1 ps before its edge is read.
+// Returns 1 ps after rising edge `target` of the bench's edge count.
 task automatic wait_edge(input longint target);
   #1;
   while (edge_count < target) begin
@@ -1368,6 +1365,8 @@ task automatic stop_trial(input int phase, input int stop_offset, input longint 
   logic [31:0] status;
   logic [31:0] flags;
   logic [31:0] restarts;
+  logic [31:0] data;
+  bit          error;
   longint      start;
   string       what;
 
@@ -1381,12 +1380,8 @@ task automatic stop_trial(input int phase, input int stop_offset, input longint 
   wait_edge(edge_count + 3);
   start = edge_count + 3;
   start += (phase - start % 12 + 12) % 12;
-  wait_edge(start - 3);
   check(irq === 1'b0, $sformatf("%s: irq %b before START", what, irq));
-  write_reg(REG_CTRL, 32'(1) << CTRL_START);
-  #1;
-  check(write_edge[REG_CTRL] == start, $sformatf("%s: START at edge %0d, placed at %0d", what,
-                                                 write_edge[REG_CTRL], start));
+  apb_at(start, 1, REG_CTRL, 32'(1) << CTRL_START, data, error);
 
   // START clears the count
   for (int i = 0; i < 4; i++) begin
@@ -1396,14 +1391,7 @@ task automatic stop_trial(input int phase, input int stop_offset, input longint 
   check(status[2:0] == SUP_TRAIN && status[23:16] == 0 && !status[8],
         $sformatf("%s: STATUS %08h after START, expected training, count 0, no lock", what, status));
 
-  if (stop_offset >= 0) begin
-    check(edge_count <= start + stop_offset - 3, $sformatf("%s: too late to place the STOP", what));
-    wait_edge(start + stop_offset - 3);
-    write_reg(REG_CTRL, 32'(1) << CTRL_STOP);
-    #1;
-    check(write_edge[REG_CTRL] == start + stop_offset, $sformatf("%s: STOP at edge %0d, placed at %0d", what,
-                                                                 write_edge[REG_CTRL], start + stop_offset));
-  end
+  if (stop_offset >= 0) apb_at(start + stop_offset, 1, REG_CTRL, 32'(1) << CTRL_STOP, data, error);
   wait_edge(start + settle);
   entered = irq_rise_edge > start;
   entry = entered ? irq_rise_edge - start : -1;
