@@ -71,7 +71,7 @@ Measured by ``make coverage`` in the CI run of ``.ci/run``:
 =========  ====  ==========================  ========================
 build      runs  lines                       branches
 =========  ====  ==========================  ========================
-default    90    1,570 of 1,573 (99.8%)      455 of 458 (99.3%)
+default    92    1,570 of 1,573 (99.8%)      455 of 458 (99.3%)
 no_bg      14    1,468 of 1,542 (95.2%)      421 of 444 (94.8%)
 no_cm2     12    1,484 of 1,573 (94.3%)      433 of 458 (94.5%)
 =========  ====  ==========================  ========================
@@ -87,11 +87,11 @@ default build's recovery runs reach.
 Run time
 --------
 
-CI runs the 13 coverage builds and the 99 runs as jobs of its one pool,
+CI runs the 13 coverage builds and the 108 runs as jobs of its one pool,
 beside the other checks, so coverage has no run time of its own there. In the
 last run of ``.ci/run`` on the 8-core machine, the longest build took
-6.1 minutes, most of it in the C++ compile of the link bench's test program,
-and the whole pool 16.3 minutes.
+9.2 minutes, most of it in the C++ compile of the link bench's test program,
+and the longest run 9.0 minutes.
 
 Cover points
 ------------
