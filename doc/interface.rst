@@ -863,7 +863,9 @@ cycles. The strobe comes one cycle in 16, in cycles ``T + 16k`` for ``k`` from
 1, and the whole eye datapath advances only on a strobe. A dwell counts the
 words in the strobe cycles, and the code of dwell ``i`` changes in the cycle
 after strobe ``S_i - 1``, the code of dwell 0 in cycle ``T + 1`` as in the
-foreground.
+foreground. The end of a background window is the exception: the done pulse
+comes two cycles after strobe ``S_(j+1) - 1``, with the results final, and
+busy is low from that cycle.
 
 Hill climber
 ------------

@@ -16,12 +16,6 @@ Open design issues
   by its own transmit reset, still marks the setting of the move, although
   it held lock. That setting is then left out for the rest of the training
   (design review R4-7).
-- In background mode the eye monitor's done pulse and busy flag do not
-  follow the rule that the foreground timing holds in units of slot strobes
-  (interface specification, Eye monitor). The last step of a window is not
-  tied to a strobe, so done comes two cycles after strobe ``S_(j+1) - 1`` and
-  busy falls with it. This was found by reading the RTL. No test checks the
-  background done timing, and the specification does not yet state it.
 - An EYE_CMD start accepted in the cycle in which AUTO starts training gets
   no PSLVERR, but no window runs and no done pulse or interrupt follows.
   Where accesses meet has no row for it. This was found by reading the RTL
@@ -94,6 +88,9 @@ Checks not yet run
   The crossings are covered by their timing constraints and the simulations.
 - Only the router's own DRC runs in ``make pnr``. The stock flow's KLayout
   DRC and its LVS have not been run on the layout.
+- No test checks the cycle of a background window's done pulse or of the
+  fall of its busy flag (interface specification, Eye monitor). The tests of
+  the background monitor check its results and its low-eye interrupt.
 - The netlists run one top-level test (``hs_case`` with the presets) and the
   reset test from an unknown state, without timing. No gate-level simulation
   with delays has been run.
