@@ -785,6 +785,9 @@ flight                                      starts
 GO while busy or not idle                   PSLVERR, no change
 EYE_CMD START while not idle or the eye     PSLVERR, no change
 monitor is busy
+EYE_CMD START in the cycle in which AUTO    accepted: the window runs to its
+starts training                             end with its done pulse, and the
+                                            climber's first window follows it
 limit, preset or timer written while in     the new value is used from the
 use                                         cycle after the write
 good frame with the preset bit and tap      the preset is served, the tap
@@ -897,18 +900,20 @@ used have reached the handshake budget, and reports the reason. When both
 budgets are reached, the reason is the window budget. Preset handshakes, steps
 and reverts all count as handshakes. A preset whose handshake or window lost
 lock in an earlier attempt of the same training is marked in a lock-breaking
-mask and skipped. The mask survives restarts. It is cleared by a receive
-reset, by STOP, on entering failed, and by a start that finds all four presets
-marked.
+mask and skipped. A handshake counts from the cycle in which the request
+engine takes its command, so a lock loss while the command is only offered
+(the engine in init or blind) marks nothing. The mask survives restarts. It is
+cleared by a receive reset, by STOP, on entering failed, and by a start that
+finds all four presets marked.
 
 A lock loss during coordinate descent marks a partner setting in the same
 way. A setting is the best preset index with the three offsets. A move of
 step ``s`` on tap ``t`` in direction ``d`` from the offsets ``o`` requests the
 settings ``o + k*d`` on tap ``t`` for ``k`` from 1 to ``s`` in turn, and its
-revert requests them back. A step counts as requested from the cycle its
-command is offered to the request engine. A step answered minimum or maximum
+revert requests them back. A step counts as requested from the cycle in
+which the request engine takes its command. A step answered minimum or maximum
 leaves the partner where it was, so from that answer on it no longer counts.
-The move is in flight from the offer of its first step until it is accepted,
+The move is in flight from the take of its first step until it is accepted,
 its last revert is answered, or its first step is answered minimum or
 maximum. A loss between moves marks nothing. A lock loss while a move is in flight (its steps, its window or its
 revert) marks the farthest setting that the move has requested, whether or
