@@ -149,7 +149,9 @@ module blt_rx_glue #(
   // mission, so the monitor is free for the climber in the next. A climber
   // start that meets a busy monitor waits for it, and one in the cycle of its
   // abort is dropped. A software window needs no owner, because its result
-  // is read from the registers.
+  // is read from the registers. Its start comes in the cycle after the
+  // accepted access, which can be the first cycle of training, so it is not
+  // checked against the state again and a climber start in that cycle waits.
   reg  hcl_owner_q;
   reg  hcl_pending_q;
   reg  recent_start_q;
@@ -159,9 +161,10 @@ module blt_rx_glue #(
   wire start_sw;
   wire start_bg;
 
-  assign eye_free  = ~eye_win_busy & ~recent_start_q;
-  assign start_hcl = (hcl_win_start | hcl_pending_q) & in_train & eye_free & ~hcl_abort;
-  assign start_sw  = sw_win_start & in_idle & eye_free;
+  assign eye_free = ~eye_win_busy & ~recent_start_q;
+  assign start_hcl = (hcl_win_start | hcl_pending_q) & in_train & eye_free & ~sw_win_start &
+      ~hcl_abort;
+  assign start_sw = sw_win_start & eye_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -49,6 +49,13 @@ module blt_eye_checker (
   assert property (@(posedge clk) disable iff (!rst_n) win_start && !win_busy && !win_abort |=>
       win_busy);
 
+  a_busy_ends_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      win_busy
+  ) |-> win_done || $past(
+      win_abort
+  ));
+
   // ABORT
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n) win_abort |=> !win_busy && !win_done &&
