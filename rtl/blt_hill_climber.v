@@ -168,9 +168,12 @@ module blt_hill_climber #(
   wire remaining_last = remaining_q == LAST_STEP;
 
   // LOCK-BREAKING MASK
-  // A lock loss is charged to the preset of the handshake or window in progress.
+  // A lock loss is charged to the preset of the handshake or window in progress. The
+  // handshake starts in the cycle the request engine takes the command, because a command
+  // offered in init or blind has not gone out.
+  wire command_take = cmd_valid_q & cmd_ready;
   wire preset_job = (job_q == JOB_MEASURE) | (job_q == JOB_RETURN);
-  wire preset_handshake = preset_job & ((state_q == ST_COMMAND) | (state_q == ST_RESULT));
+  wire preset_handshake = preset_job & (command_take | (state_q == ST_RESULT));
   wire preset_window_state = (state_q == ST_WINDOW) | (state_q == ST_WINDOW_WAIT);
   wire preset_window = (job_q == JOB_MEASURE) & preset_window_state;
   wire lock_mark = lock_loss & busy_q & (preset_handshake | preset_window);
@@ -357,6 +360,9 @@ module blt_hill_climber #(
 
   wire [OFFSET_W-1:0] direction = increment_q ? {{(OFFSET_W - 1) {1'b0}}, 1'b1} : {OFFSET_W{1'b1}};
   wire move_job = (job_q == JOB_STEP) | (job_q == JOB_REVERT);
+
+  // A step or revert is offered only after the result of an earlier handshake, and the
+  // request engine stays ready from that result, so a move's ST_COMMAND is its take cycle.
   wire handshake_state = (state_q == ST_COMMAND) | (state_q == ST_RESULT);
   wire window_state = (state_q == ST_WINDOW) | (state_q == ST_WINDOW_WAIT) |
       (state_q == ST_SAMPLE) | (state_q == ST_JUDGE);

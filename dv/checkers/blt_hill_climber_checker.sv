@@ -7,11 +7,13 @@ module blt_hill_climber_checker #(
     /* verilator lint_off SYMRSVDWORD */
     input logic        abort,
     /* verilator lint_on SYMRSVDWORD */
+    input logic        lock_loss,
     input logic        cmd_valid,
     input logic [ 1:0] cmd_type,
     input logic [ 1:0] cmd_tap,
     input logic [ 1:0] cmd_preset,
     input logic        cmd_ready,
+    input logic        in_command,  // state machine in ST_COMMAND
     input logic        res_valid,
     input logic [ 2:0] res_code,
     input logic        win_start,
@@ -19,6 +21,7 @@ module blt_hill_climber_checker #(
     input logic        done,
     input logic        busy,
     input logic [ 1:0] reason,
+    input logic [ 3:0] lock_mask,
     input logic [ 7:0] final_min,
     input logic [ 7:0] recorded_min,
     input logic [23:0] recorded_fig,
@@ -89,6 +92,42 @@ module blt_hill_climber_checker #(
       previous_fig    <= recorded_fig;
       previous_waiting <= cmd_valid && !cmd_ready && !start && !abort;
       previous_fields <= command_fields;
+    end
+  end
+
+  // PRESET HANDSHAKE IN PROGRESS
+  // From the take of a preset command until the next command is offered, through its
+  // result and window. A lock loss may mark only this preset.
+  logic       preset_open;
+  logic [1:0] open_preset;
+  logic [3:0] chargeable;  // presets that the lock loss of the previous cycle may mark
+  logic [3:0] chargeable_now;
+  logic [3:0] previous_mask;
+  wire        preset_take = cmd_valid && cmd_ready && (cmd_type == CMD_PRESET);
+
+  always_comb begin
+    chargeable_now = 4'd0;
+    if (preset_take) chargeable_now[cmd_preset] = 1'b1;
+    else if (preset_open) chargeable_now[open_preset] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preset_open   <= 1'b0;
+      open_preset   <= 2'd0;
+      chargeable    <= 4'd0;
+      previous_mask <= 4'd0;
+    end else begin
+      if (start || abort) begin
+        preset_open <= 1'b0;
+      end else if (preset_take) begin
+        preset_open <= 1'b1;
+        open_preset <= cmd_preset;
+      end else if (cmd_valid) begin
+        preset_open <= 1'b0;
+      end
+      chargeable    <= lock_loss ? chargeable_now : 4'd0;
+      previous_mask <= lock_mask;
     end
   end
 
@@ -189,6 +228,19 @@ module blt_hill_climber_checker #(
     end
   endgenerate
 
+  // LOCK-BREAKING MASK
+  assert property (@(posedge clk) disable iff (!rst_n)
+      previous_valid |-> ((lock_mask & ~previous_mask & ~chargeable) == 4'd0))
+  else $error("climber: lock mask %b marks a preset with no handshake in progress", lock_mask);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lock_loss && cmd_valid && !cmd_ready && (cmd_type == CMD_PRESET)) |=>
+      ((lock_mask & ~previous_mask) == 4'd0))
+  else $error("climber: lock mask %b marked while a preset command was only offered", lock_mask);
+
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid == in_command)
+  else $error("climber: command offered outside ST_COMMAND, or not offered in it");
+
   // WINDOWS
   assert property (@(posedge clk) disable iff (!rst_n) win_start |-> !window_pending)
   else $error("climber: window started while one is in flight");
@@ -215,11 +267,13 @@ bind blt_hill_climber blt_hill_climber_checker #(
     .rst_n       (rst_n),
     .start       (start),
     .abort       (abort),
+    .lock_loss   (lock_loss),
     .cmd_valid   (cmd_valid),
     .cmd_type    (cmd_type),
     .cmd_tap     (cmd_tap),
     .cmd_preset  (cmd_preset),
     .cmd_ready   (cmd_ready),
+    .in_command  (state_q == ST_COMMAND),
     .res_valid   (res_valid),
     .res_code    (res_code),
     .win_start   (win_start),
@@ -227,6 +281,7 @@ bind blt_hill_climber blt_hill_climber_checker #(
     .done        (done),
     .busy        (busy),
     .reason      (reason),
+    .lock_mask   (lock_mask),
     .final_min   (final_min),
     .recorded_min(recorded_min_q),
     .recorded_fig(recorded_fig_q),
@@ -238,3 +293,25 @@ bind blt_hill_climber blt_hill_climber_checker #(
     .mark_valid  ({g_mark[3].valid_q, g_mark[2].valid_q, g_mark[1].valid_q, g_mark[0].valid_q}),
     .mark_setting('{g_mark[0].setting_q, g_mark[1].setting_q, g_mark[2].setting_q, g_mark[3].setting_q})
 );
+
+// The climber counts a step or revert as taken in the cycle it is offered. In the block that
+// holds, because the request engine reports each result in the cycle it enters ready, and a
+// move command always follows a result.
+module blt_climb_take_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       climb_abort,
+    input logic       cmd_valid,
+    input logic [1:0] cmd_type,
+    input logic       cmd_ready
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "blt_states.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_valid && (cmd_type != CMD_PRESET) && !climb_abort) |-> cmd_ready)
+  else $error("climber: step or revert offered to a request engine that is not ready");
+
+endmodule

@@ -16,6 +16,10 @@ module blt_hill_climber_formal #(
     input wire [23:0] closed_fig
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  `include "blt_states.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   // START IN RESET
   reg first = 1'b1;
 
@@ -85,6 +89,26 @@ module blt_hill_climber_formal #(
     end
   end
 
+  // LOCK LOSS WHILE A PRESET IS ONLY OFFERED
+  wire        command_offered = u_climber.cmd_valid_q;
+  wire        command_state = u_climber.state_q == u_climber.ST_COMMAND;
+  wire        preset_waiting = command_offered && !cmd_ready &&
+      (u_climber.cmd_type_q == CMD_PRESET);
+  wire [ 3:0] lock_mask = u_climber.lock_mask_q;
+
+  reg  [ 3:0] mask_q;
+  reg         waiting_loss_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_q         <= 4'd0;
+      waiting_loss_q <= 1'b0;
+    end else begin
+      mask_q         <= lock_mask;
+      waiting_loss_q <= lock_loss && preset_waiting;
+    end
+  end
+
   wire better = (recorded_min > min_q) ||
       ((recorded_min == 8'd0) && (min_q == 8'd0) && (recorded_fig < fig_q));
   wire same = (recorded_min == min_q) && (recorded_fig == fig_q);
@@ -98,6 +122,12 @@ module blt_hill_climber_formal #(
 
       // nothing else changes it, apart from a run start and the first preset
       if (!accept_q && !preset_better_q && !reload_q) assert (same);
+
+      // a command is offered exactly in ST_COMMAND
+      assert (command_offered == command_state);
+
+      // a preset command not yet taken has had no handshake, so it marks nothing
+      if (waiting_loss_q) assert ((lock_mask & ~mask_q) == 4'd0);
     end
   end
 

@@ -5,7 +5,8 @@ no_cm2
 
 [options]
 mode prove
-depth 3
+# The base case reaches the first command of a run, offered in cycle 3 after reset.
+depth 5
 
 [engines]
 smtbmc yices

@@ -533,6 +533,7 @@ module tb_climber;
   int command_count;
   int fail_at;  // command number answered failed, 0 for never
   bit stale_enable;  // a restarted engine reports its dropped command as failed
+  bit engine_held;  // the engine stays in init and takes no command
   bit request_pending;
   bit request_is_preset;
   int request_preset;
@@ -559,26 +560,29 @@ module tb_climber;
   int lock_skip;
   int lock_target;
   bit lock_fired;
+  bit lock_now;  // one lock loss in the next cycle, whatever the phase
 
-  wire preset_command_offered = cmd_valid && (cmd_type == CMD_PRESET);
+  wire preset_command_taken = cmd_valid && cmd_ready && (cmd_type == CMD_PRESET);
   wire preset_result_awaited = request_is_preset && (request_pending || res_valid);
   wire preset_window_open = window_after_preset &&
       (window_busy || window_queued || win_start || win_done);
   int phase_preset;
   always_comb begin
     phase_preset = -1;
-    if (preset_command_offered) phase_preset = cmd_preset;
+    if (preset_command_taken) phase_preset = cmd_preset;
     else if (preset_result_awaited) phase_preset = request_preset;
     else if (preset_window_open) phase_preset = window_preset;
   end
 
-  // A climb event is in progress from the offer of its command until its result, or while
-  // its window runs.
+  // A climb event is in progress from the take of its command until its result, or while
+  // its window runs. A revert still waiting for the engine belongs to a move in flight.
   bit climb_armed;
   int climb_event;
+  bit climb_revert;
   int climb_skip;
   bit climb_fired;
-  wire climb_offered = cmd_valid && (observed_q.size() == climb_event);
+  wire climb_offered = cmd_valid && (cmd_ready || climb_revert) &&
+      (observed_q.size() == climb_event);
   wire climb_started = observed_q.size() == (climb_event + 1);
   wire climb_running = request_pending || (window_busy && window_current) ||
       (window_queued && window_queued_current);
@@ -587,7 +591,8 @@ module tb_climber;
   // Lock loss is decided at the falling edge from the phase of the present cycle, so the
   // design samples it in the same phase that the testbench judged.
   always @(negedge clk) begin
-    lock_loss <= 1'b0;
+    lock_loss <= lock_now;
+    lock_now = 0;
     if (lock_armed && (phase_preset == lock_target)) begin
       if (lock_skip == 0) begin
         lock_loss <= 1'b1;
@@ -680,7 +685,7 @@ module tb_climber;
       end else if (init_left != 0) begin
         init_left--;
       end else begin
-        cmd_ready <= ($urandom_range(3) != 0);
+        cmd_ready <= !engine_held && ($urandom_range(3) != 0);
       end
 
       // eye monitor
@@ -1100,6 +1105,45 @@ module tb_climber;
     compare_queue(previous_q, cut_q, 1, {label, " cut"});
   endtask
 
+  // A lock loss while the first preset command of a run waits for an engine in init. That
+  // preset has had no handshake, so the mask keeps its bits and the restart measures it.
+  task automatic lock_offered_run(input string label);
+    int first;
+    int waited;
+    logic [3:0] mask_before;
+    first = 0;
+    while (expected_mask[first]) first++;
+    mask_before  = expected_mask;
+    engine_held  = 1;
+    begin_run(80, 250);
+    waited = 0;
+    while (!cmd_valid && (waited < WATCHDOG_CYCLES)) begin
+      @(posedge clk);
+      waited++;
+    end
+    cycles($urandom_range(6));
+    @(negedge clk);
+    checks++;
+    if (!cmd_valid || cmd_ready || (cmd_type != CMD_PRESET) || (cmd_preset != first[1:0])) begin
+      fail($sformatf("%s: preset %0d not offered to a held engine", label, first));
+    end
+    lock_now = 1;
+    cycles(3 + $urandom_range(4));
+    @(negedge clk);
+    if (lock_mask !== mask_before)
+      fail($sformatf("%s: lock mask %b, expected %b", label, lock_mask, mask_before));
+    if (observed_q.size() != 0) fail($sformatf("%s: command taken by a held engine", label));
+    compare_marks(label);
+    engine_held = 0;
+    abort_then_start();
+    full_run(80, 250, {label, " restart"});
+    checks++;
+    if (observed_q.size() == 0) fail($sformatf("%s restart: nothing requested", label));
+    else if (observed_q[0] != event_code(EV_COMMAND, CMD_PRESET, 0, first))
+      fail($sformatf("%s restart: %s requested first, expected preset %0d", label,
+                     event_text(observed_q[0]), first));
+  endtask
+
   // Index of an event of the reference run by role and, where not 0, by the move's step,
   // the step number within the move and the pass. Returns -1 when there is none.
   function automatic int pick_event(input int role, input int step, input int index, input int pass,
@@ -1145,6 +1189,7 @@ module tb_climber;
     end
     mark = event_far_q[chosen];
     climb_event = chosen;
+    climb_revert = role == ROLE_REVERT;
     climb_skip = (role == ROLE_WINDOW) ? $urandom_range(2) : $urandom_range(1);
     climb_fired = 0;
     climb_armed = 1;
@@ -1224,6 +1269,9 @@ module tb_climber;
     cfg_win_budget = 8'd80;
     cfg_hs_budget = 10'd250;
     lock_armed = 0;
+    lock_now = 0;
+    engine_held = 0;
+    climb_revert = 0;
     replaying = 0;
     fail_at = 0;
     stale_enable = 0;
@@ -1354,6 +1402,18 @@ module tb_climber;
       return_locks += fired;
     end
     if (return_locks == 0) fail("no lock loss was placed in a return handshake");
+
+    // lock loss while the first preset waits for the engine, with 0 to 3 presets marked
+    for (int r = 0; r < 4; r++) begin
+      new_surface(0);
+      pulse_abort();
+      cycles(5);
+      for (int p = 0; p < r; p++) begin
+        lock_run(p, 3, $sformatf("lock offered %0d mark %0d", r, p));
+        if (!expected_mask[p]) fail($sformatf("lock offered %0d: preset %0d not marked", r, p));
+      end
+      lock_offered_run($sformatf("lock offered %0d", r));
+    end
 
     // CLIMB MARKS
     // lock loss in the first or second step of a step-2 move
