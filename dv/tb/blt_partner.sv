@@ -80,6 +80,7 @@ module blt_partner #(
   logic [31:0] corrupt_hold_mask = 0;       // frame i carrying hold after a request
   bit          corrupt_frame [int unsigned]; // by frame number (value of tx_frames)
   int unsigned tx_corrupted = 0;
+  bit          corrupt_marker = 0;          // frames begun while set carry a damaged marker
 
   // RECEIVER STATE
 
@@ -241,7 +242,7 @@ module blt_partner #(
       lsb = prbs_next();
       tx_frame[s] = {msb, lsb};
     end
-    for (int s = 0; s < MARKER_LEN; s++) tx_frame[s] = {MARKER[31-s], 1'b0};
+    for (int s = 0; s < MARKER_LEN; s++) tx_frame[s] = {MARKER[31-s] ^ (corrupt_marker && s % 4 == 0), 1'b0};
   endfunction
 
   function automatic void build_trailer();
