@@ -2,21 +2,22 @@
 
 function automatic longint recovery_cycles(string name);
   case (name)
-    "lock_recovery":           return 8000000;
-    "engine_fail_no_lock":     return 100000;
-    "engine_fail_in_training": return 100000;
-    "engine_answer_at_expiry": return 200000;
-    "handshake_count":         return 3000000;
-    "bg_abort":                return 600000;
-    "slow_partner_done":       return 100000;
-    "climb_block":             return 8000000;
-    "partner_fallback":        return 300000;
-    "fallback_held_request":   return 200000;
-    "fallback_in_hold":        return 200000;
-    "fallback_next_command":   return 100000;
-    "fallback_step_refused":   return 100000;
-    "stop_at_failed_entry":    return 200000;
-    default:                   return 0;
+    "lock_recovery":            return 8000000;
+    "engine_fail_no_lock":      return 100000;
+    "engine_fail_in_training":  return 100000;
+    "engine_answer_at_expiry":  return 200000;
+    "handshake_count":          return 3000000;
+    "bg_abort":                 return 600000;
+    "slow_partner_done":        return 100000;
+    "climb_block":              return 8000000;
+    "partner_fallback":         return 300000;
+    "fallback_held_request":    return 200000;
+    "fallback_in_hold":         return 200000;
+    "fallback_next_command":    return 100000;
+    "fallback_step_refused":    return 100000;
+    "stop_at_failed_entry":     return 200000;
+    "lock_loss_offered_preset": return 200000;
+    default:                    return 0;
   endcase
 endfunction
 
@@ -1507,24 +1508,323 @@ task automatic test_stop_at_failed_entry();
   check(met > 0, "the STOP sweep never met the failed entry");
 endtask
 
+// LOCK LOSS WHILE A PRESET IS ONLY OFFERED
+
+localparam int OFFERED_HOLD_MIN     = 8;        // HOLD_CFG 0x00041808
+localparam int OFFERED_BLIND_SLOTS  = 24;
+localparam int OFFERED_LOCK_TIMEOUT = 80;       // LOCK_TIMER 0x50
+localparam int OFFERED_REQ_TIMEOUT  = 64;       // REQ_TIMER 0x00030040
+
+// Reads STATUS back to back until the restart count reaches `count`.
+task automatic read_until_restart(input int count, input longint timeout_cycles, output logic [31:0] status,
+                                  output bit reached);
+  longint start;
+  start = cycle;
+  reached = 0;
+  forever begin
+    read_reg(REG_STATUS, status);
+    if (int'(status[23:16]) >= count) begin
+      reached = 1;
+      return;
+    end
+    if (cycle - start > timeout_cycles) return;
+  end
+endtask
+
+task automatic read_until_lock(input bit wanted, input longint timeout_cycles, output bit reached);
+  logic [31:0] status;
+  longint      start;
+  start = cycle;
+  reached = 0;
+  forever begin
+    read_reg(REG_STATUS, status);
+    if (status[8] == wanted) begin
+      reached = 1;
+      return;
+    end
+    if (cycle - start > timeout_cycles) return;
+  end
+endtask
+
+function automatic logic [15:0] preset_field(int index);
+  logic [15:0] field;
+  field = 16'h0000;
+  field[REQ_PRESET_BIT] = 1'b1;
+  field[REQ_PIDX_LSB +: 2] = 2'(index);
+  return field;
+endfunction
+
+// The preset of a blind pass: the first at or after the recovery index
+// outside the mask, or the index itself when all four are marked.
+function automatic int blind_preset(int index, logic [3:0] mask);
+  for (int k = 0; k < 4; k++) if (!mask[(index + k) % 4]) return (index + k) % 4;
+  return index;
+endfunction
+
+// The climber's first preset of an attempt: the first outside the mask.
+function automatic int first_scan_preset(logic [3:0] mask);
+  for (int p = 0; p < 4; p++) if (!mask[p]) return p;
+  return -1;
+endfunction
+
+// Positions in the partner's frame log where our request field leaves hold,
+// for frames received after cycle `since`.
+function automatic void request_starts(input longint since, output int starts [$]);
+  starts = {};
+  for (int i = 1; i < frame_log_at.size(); i++)
+    if (frame_log_at[i] > since && frame_log_req[i] != 16'h0000 && frame_log_req[i-1] == 16'h0000)
+      starts.push_back(i);
+endfunction
+
+function automatic int frames_carrying(int first);
+  int count;
+  count = 0;
+  for (int i = first; i < frame_log_at.size() && frame_log_req[i] == frame_log_req[first]; i++) count++;
+  return count;
+endfunction
+
+// A blind pass at preset 0 with the partner silent moves the recovery index
+// to 1. STOP comes after the pass has ended and before the lock timer can
+// restart training again, and clears the lock-breaking mask.
+task automatic offered_index_setup();
+  logic [31:0] status;
+  bit          reached;
+  longint      restart_seen;
+  int          starts [$];
+
+  u_partner.go_silent();
+  read_until_lock(0, 12 * 20, reached);
+  check(reached, "setup: still locked 20 slots after the partner fell silent");
+  write_reg(REG_CTRL, 32'h01);                  // START, CLIMB_EN 0
+  read_until_restart(1, 12 * (OFFERED_LOCK_TIMEOUT + 8), status, reached);
+  check(reached && status[6:4] == CAUSE_NO_LOCK,
+        $sformatf("setup: STATUS %08h, expected a restart for lock not acquired", status));
+  restart_seen = cycle;
+  rx_cycles(12 * (2 * OFFERED_BLIND_SLOTS + 12));
+  write_reg(REG_CTRL, 32'(1) << CTRL_STOP);
+  read_reg(REG_STATUS, status);
+  check(status[2:0] == SUP_IDLE && status[23:16] == 1,
+        $sformatf("setup: STATUS %08h after STOP, expected idle after one restart", status));
+  request_starts(restart_seen - 24, starts);
+  check(starts.size() == 1, $sformatf("setup: %0d requests from the blind pass, expected 1", starts.size()));
+  if (starts.size() > 0)
+    check(frame_log_req[starts[0]] == preset_field(blind_preset(0, 4'h0)),
+          $sformatf("setup: blind pass sent %04h, expected preset 0 (%04h)", frame_log_req[starts[0]],
+                    preset_field(0)));
+  u_partner.resume();
+  read_until_lock(1, 12 * 20, reached);
+  check(reached, "setup: no lock 20 slots after the partner resumed");
+  u_partner.wait_good_frames(2);
+endtask
+
+// START with the climber, a recovery index of 1 and an empty mask, and a
+// lock loss before the request engine has taken the climber's first preset
+// handshake: in init after START (+CASE=A, every partner marker damaged from
+// the START), or in the hold part of a blind pass (+CASE=B, the partner silent
+// until the lock-timeout restart, then framing until we lock, then damaged).
+// No handshake has been taken, so the mask stays 0 and, after the blind pass
+// at the recovery index, the climber starts its scan at preset 0.
+task automatic test_lock_loss_offered_preset();
+  string       which;
+  logic [31:0] status;
+  logic [31:0] data;
+  logic [31:0] result;
+  logic [3:0]  mask;
+  bit          reached;
+  bit          mask_wrong;
+  bit          field_wrong;
+  longint      start_at;
+  longint      first_restart_at;
+  longint      loss_restart_at;
+  longint      deadline;
+  int          restarts;
+  int          hold_frames;
+  int          starts [$];
+  int          blind_expected;
+  int          climb_expected;
+
+  which = "A";
+  void'($value$plusargs("CASE=%s", which));
+  if (which != "A" && which != "B") begin
+    check(0, $sformatf("+CASE=%s, expected A or B", which));
+    return;
+  end
+  #1;
+  partner_defaults();
+  power_on();
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  u_partner.wait_good_frames(2);
+  frame_log_enable = 1;
+
+  // timers of both cases
+  write_reg(REG_RESTART_CFG, 32'h0000_000F);
+  write_reg(REG_HOLD_CFG, 32'h0004_1808);
+  write_reg(REG_LOCK_TIMER, 32'h0000_0050);
+  write_reg(REG_REQ_TIMER, 32'h0003_0040);
+  write_reg(REG_EYE_CFG, 32'h0000_000A);
+
+  // recovery index 1, partner at preset 2, mask empty
+  offered_index_setup();
+  software_request(32'h0000_002C, 12 * 400, data);
+  check(data[2:0] == RES_UPDATED, $sformatf("setup: software preset 2 ended with %0d, expected updated", data[2:0]));
+  for (int t = 0; t < 4; t++)
+    check(u_partner.pc[t] == u_partner.preset_tab[2][t], $sformatf("setup: partner tap %0d at %0d, not preset 2", t,
+                                                                   u_partner.pc[t]));
+  expect_reg(REG_HCL_RESULT, 32'h0, 32'h000F_0000, "setup: lock-breaking mask before START");
+  mask = 4'h0;
+  blind_expected = blind_preset(1, mask);
+  climb_expected = first_scan_preset(mask);
+
+  if (which == "B") begin
+    u_partner.go_silent();
+    read_until_lock(0, 12 * 20, reached);
+    check(reached, "case B: still locked 20 slots after the partner fell silent");
+  end
+  write_reg(REG_CNT_RESTART, 32'd0);
+  write_reg(REG_CNT_LOSS, 32'd0);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+
+  if (which == "A") begin
+    read_reg(REG_STATUS, status);
+    check(status[8] && status[2:0] == SUP_IDLE, $sformatf("case A: STATUS %08h before START, expected idle in lock",
+                                                          status));
+    u_partner.corrupt_marker = 1;
+    write_reg(REG_CTRL, 32'h11);                // START, CLIMB_EN
+    start_at = cycle;
+    read_until_restart(1, 12 * 20, status, reached);
+    check(reached, "case A: no restart within 20 slots of START with every partner marker damaged");
+    if (!reached) return;
+    loss_restart_at = cycle;
+    read_reg(REG_HCL_RESULT, result);
+    u_partner.corrupt_marker = 0;
+    restarts = 1;
+    check(status[6:4] == CAUSE_LOCK_LOSS && status[2:0] == SUP_TRAIN,
+          $sformatf("case A: STATUS %08h at the restart, expected training after lock lost (cause 3)", status));
+    check(loss_restart_at - start_at < 12 * OFFERED_HOLD_MIN,
+          $sformatf("case A: restart %0d cycles after START, after HOLD_MIN, so init may have ended",
+                    loss_restart_at - start_at));
+  end else begin
+    write_reg(REG_CTRL, 32'h11);                // START, CLIMB_EN
+    start_at = cycle;
+    read_until_restart(1, 12 * (OFFERED_LOCK_TIMEOUT + 8), status, reached);
+    check(reached, "case B: no restart within LOCK_TIMEOUT + 8 slots of START with the partner silent");
+    if (!reached) return;
+    first_restart_at = cycle;
+    check(status[6:4] == CAUSE_NO_LOCK && status[2:0] == SUP_TRAIN,
+          $sformatf("case B: STATUS %08h at the first restart, expected training after lock not acquired (cause 2)",
+                    status));
+    check(first_restart_at - start_at >= 12 * (OFFERED_LOCK_TIMEOUT - 1),
+          $sformatf("case B: first restart %0d cycles after START, LOCK_TIMEOUT is %0d slots",
+                    first_restart_at - start_at, OFFERED_LOCK_TIMEOUT));
+    read_reg(REG_HCL_RESULT, result);
+    check(result[19:16] == 4'h0, $sformatf("case B: HCL_RESULT %08h after the lock-timeout restart, mask %h, expected 0",
+                                           result, result[19:16]));
+
+    // lock inside the hold part of the blind pass, then lost there
+    u_partner.resume();
+    read_until_lock(1, 12 * (OFFERED_BLIND_SLOTS - 8), reached);
+    check(reached, $sformatf("case B: no lock within %0d slots of the restart", OFFERED_BLIND_SLOTS - 8));
+    if (!reached) return;
+    u_partner.corrupt_marker = 1;
+    read_until_restart(2, 12 * 12, status, reached);
+    check(reached, "case B: no restart within 12 slots of damaging every partner marker in lock");
+    if (!reached) return;
+    loss_restart_at = cycle;
+    read_reg(REG_HCL_RESULT, result);
+    u_partner.corrupt_marker = 0;
+    restarts = 2;
+    check(status[6:4] == CAUSE_LOCK_LOSS && status[2:0] == SUP_TRAIN,
+          $sformatf("case B: STATUS %08h at the second restart, expected training after lock lost (cause 3)", status));
+    check(loss_restart_at - first_restart_at < 12 * OFFERED_BLIND_SLOTS,
+          $sformatf("case B: lock lost %0d cycles into the blind pass, after its hold part of %0d slots",
+                    loss_restart_at - first_restart_at, OFFERED_BLIND_SLOTS));
+  end
+  $display("cycle %0d: case %s, restart for lost lock %0d cycles after START, HCL_RESULT %08h", loss_restart_at, which,
+           loss_restart_at - start_at, result);
+  check(result[19:16] == mask, $sformatf("case %s: lock-breaking mask %h right after the lock-loss restart, expected %h",
+                                         which, result[19:16], mask));
+
+  // the mask through the blind pass, until the climber's first request
+  mask_wrong = result[19:16] != mask;
+  deadline = cycle + 12 * (2 * OFFERED_BLIND_SLOTS + OFFERED_HOLD_MIN + OFFERED_REQ_TIMEOUT + 24);
+  forever begin
+    rx_cycles(21);
+    read_reg(REG_HCL_RESULT, result);
+    if (result[19:16] != mask && !mask_wrong) begin
+      mask_wrong = 1;
+      check(0, $sformatf("case %s: lock-breaking mask %h %0d cycles after the lock-loss restart, expected %h", which,
+                         result[19:16], cycle - loss_restart_at, mask));
+    end
+    request_starts(loss_restart_at, starts);
+    if (starts.size() >= 2 || cycle > deadline) break;
+  end
+
+  // our request field held hold up to the loss
+  hold_frames = 0;
+  field_wrong = 0;
+  foreach (frame_log_at[i]) begin
+    if (frame_log_at[i] <= start_at || frame_log_at[i] > loss_restart_at) continue;
+    hold_frames++;
+    if (frame_log_req[i] != 16'h0000 && !field_wrong) begin
+      field_wrong = 1;
+      check(0, $sformatf("case %s: partner got request field %04h %0d cycles after START, before the lock loss", which,
+                         frame_log_req[i], frame_log_at[i] - start_at));
+    end
+  end
+  check(hold_frames >= 4, $sformatf("case %s: partner logged %0d frames of ours between START and the lock loss", which,
+                                    hold_frames));
+
+  // blind pass at the recovery index, then the climber's first preset
+  check(starts.size() >= 2, $sformatf("case %s: %0d requests reached the partner in %0d cycles after the restart", which,
+                                      starts.size(), cycle - loss_restart_at));
+  if (starts.size() >= 1) begin
+    check(frame_log_req[starts[0]] == preset_field(blind_expected),
+          $sformatf("case %s: blind pass requests %04h, expected %04h (preset %0d)", which, frame_log_req[starts[0]],
+                    preset_field(blind_expected), blind_expected));
+    check(frame_log_at[starts[0]] - loss_restart_at >= 12 * (OFFERED_BLIND_SLOTS - 2),
+          $sformatf("case %s: blind preset reached the partner %0d cycles after the restart, hold is %0d slots", which,
+                    frame_log_at[starts[0]] - loss_restart_at, OFFERED_BLIND_SLOTS));
+    check(frames_carrying(starts[0]) >= OFFERED_BLIND_SLOTS - 1 && frames_carrying(starts[0]) <= OFFERED_BLIND_SLOTS + 1,
+          $sformatf("case %s: blind preset in %0d frames, BLIND_SLOTS is %0d", which, frames_carrying(starts[0]),
+                    OFFERED_BLIND_SLOTS));
+  end
+  if (starts.size() >= 2)
+    check(frame_log_req[starts[1]] == preset_field(climb_expected),
+          $sformatf("case %s: climber's first request after the blind pass is %04h, expected %04h (preset %0d)", which,
+                    frame_log_req[starts[1]], preset_field(climb_expected), climb_expected));
+
+  // restart causes and counters
+  read_reg(REG_STATUS, status);
+  check(int'(status[23:16]) == restarts && status[6:4] == CAUSE_LOCK_LOSS && status[8],
+        $sformatf("case %s: STATUS %08h at the climber's request, expected %0d restarts, last cause 3, lock", which,
+                  status, restarts));
+  expect_reg(REG_CNT_RESTART, 32'(restarts), 32'hFFFF, $sformatf("case %s: CNT_RESTART", which));
+  expect_reg(REG_CNT_LOSS, 32'd1, 32'hFFFF, $sformatf("case %s: CNT_LOSS", which));
+  read_reg(REG_IRQ_STATUS, data);
+  check(data[IRQ_RESTART] && data[IRQ_LOCK_LOSS], $sformatf("case %s: IRQ_STATUS %02h lacks restart or lock lost",
+                                                            which, data));
+endtask
+
 // TEST SELECTION
 
 task automatic run_recovery_test(input string name);
   case (name)
-    "lock_recovery":           test_lock_recovery();
-    "engine_fail_no_lock":     test_engine_fail_no_lock();
-    "engine_fail_in_training": test_engine_fail_in_training();
-    "engine_answer_at_expiry": test_engine_answer_at_expiry();
-    "handshake_count":         test_handshake_count();
-    "bg_abort":                test_bg_abort();
-    "slow_partner_done":       test_slow_partner_done();
-    "climb_block":             test_climb_block();
-    "partner_fallback":        test_partner_fallback();
-    "fallback_held_request":   test_fallback_held_request();
-    "fallback_in_hold":        test_fallback_in_hold();
-    "fallback_next_command":   test_fallback_next_command();
-    "fallback_step_refused":   test_fallback_step_refused();
-    "stop_at_failed_entry":    test_stop_at_failed_entry();
-    default:                   check(0, $sformatf("unknown test %s", name));
+    "lock_recovery":            test_lock_recovery();
+    "engine_fail_no_lock":      test_engine_fail_no_lock();
+    "engine_fail_in_training":  test_engine_fail_in_training();
+    "engine_answer_at_expiry":  test_engine_answer_at_expiry();
+    "handshake_count":          test_handshake_count();
+    "bg_abort":                 test_bg_abort();
+    "slow_partner_done":        test_slow_partner_done();
+    "climb_block":              test_climb_block();
+    "partner_fallback":         test_partner_fallback();
+    "fallback_held_request":    test_fallback_held_request();
+    "fallback_in_hold":         test_fallback_in_hold();
+    "fallback_next_command":    test_fallback_next_command();
+    "fallback_step_refused":    test_fallback_step_refused();
+    "stop_at_failed_entry":     test_stop_at_failed_entry();
+    "lock_loss_offered_preset": test_lock_loss_offered_preset();
+    default:                    check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
