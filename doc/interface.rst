@@ -785,9 +785,9 @@ flight                                      starts
 GO while busy or not idle                   PSLVERR, no change
 EYE_CMD START while not idle or the eye     PSLVERR, no change
 monitor is busy
-EYE_CMD START in the cycle in which AUTO    accepted: the window runs to its
-starts training                             end with its done pulse, and the
-                                            climber's first window follows it
+EYE_CMD START whose access phase is the     accepted: the window runs to its
+last idle cycle, in which AUTO starts       end with its done pulse, and the
+training                                    climber's first window follows it
 limit, preset or timer written while in     the new value is used from the
 use                                         cycle after the write
 good frame with the preset bit and tap      the preset is served, the tap
