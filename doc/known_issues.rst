@@ -16,15 +16,39 @@ Open design issues
   by its own transmit reset, still marks the setting of the move, although
   it held lock. That setting is then left out for the rest of the training
   (design review R4-7).
-- An EYE_CMD start accepted in the cycle in which AUTO starts training gets
-  no PSLVERR, but no window runs and no done pulse or interrupt follows.
-  Where accesses meet has no row for it. This was found by reading the RTL
-  and has not been simulated.
-- A lock loss while the hill climber offers its first preset handshake after
-  a restart, with the request engine still in blind, appears to mark that
-  preset in the lock-breaking mask although it was never requested. The
-  specification does not say whether an offered handshake counts. This was
-  found by reading the RTL and has not been simulated.
+- A request-engine failure decided at the same slot strobe as a restart for
+  another cause reaches the supervisor one cycle late and restarts the new
+  attempt in its first cycle, so one event counts two restarts and failed is
+  entered one restart early. It was seen on a probe bench with a silent
+  partner, REQ_TIMER 0x00030008 and LOCK_TIMER 40 (the count read 2, with 38,
+  39 and 41 to 43 it read 1), and with a software RESTART that takes effect
+  at the engine's last expiry (two restarts, the last with cause 2 instead of
+  5). The specification counts one restart for causes in one cycle.
+- When the request engine's init times out in training, the engine is idle
+  for one cycle before the restart and takes the climber's offered preset
+  command there, as if it came from software, and then fails it. The
+  specification accepts a command only in ready (or in idle from software).
+  A lock loss in that cycle would mark the preset. It was seen on a probe
+  bench (twice in 4,800 cycles with a silent partner) and shows at the ports
+  only as STATUS bit 12 for one cycle.
+- The climber counts a window as used when it issues it, and a climber window
+  can wait behind a software window still in flight at the training start.
+  A STOP before the software window ends leaves HCL_COUNT with one window
+  that never ran. A lock loss while the window waits marks the preset,
+  whose handshake has ended and at which the partner stands. The
+  specification gives no instant for a window used and names only the
+  handshake and the window for the mask. Both were seen on a probe bench.
+- A software window still in flight at a training start can run on into
+  mission when CLIMB_EN is 0 and the partner finishes quickly, so the eye
+  datapath runs in mission with the background monitor off. The gating
+  figure of the training list does not cover this start. Found by reading.
+- The supervisor reads CLIMB_EN in every cycle, while the climber takes it
+  at the training start. Clearing it during a climb ends training with the
+  climber still busy, and setting it during training without the climber
+  leaves training to its timer. Found by reading.
+- A software request whose result arrives in the cycle a training start
+  aborts it reads failed, while CNT_HSHAKE counts the handshake. The
+  specification does not settle this meeting. Found by reading.
 - Layout (``make pnr``) adds 185 hold buffers, against 4,390 before the port
   budget of the interface specification (Port timing), and the block has 17,600
   cells instead of 21,732. Port delays of 0 took the flops outside the block
