@@ -2,13 +2,14 @@
 
 function automatic longint regs_cycles(string name);
   case (name)
-    "reg_reset_values": return 20000;
-    "reg_access":       return 40000;
-    "reg_meetings":     return 1000000;
-    "reg_saturate":     return 2000000;
-    "reg_reset_access": return 40000;
-    "bg_results":       return 3000000;
-    default:            return 0;
+    "reg_reset_values":  return 20000;
+    "reg_access":        return 40000;
+    "reg_meetings":      return 1000000;
+    "reg_saturate":      return 2000000;
+    "reg_reset_access":  return 40000;
+    "bg_results":        return 3000000;
+    "eye_start_at_auto": return 2000000;
+    default:             return 0;
   endcase
 endfunction
 
@@ -862,16 +863,430 @@ task automatic test_bg_results();
   check(!data[IRQ_LOW_EYE], $sformatf("low eye with the threshold %0d below the minimum %0d", minimum - 1, minimum));
 endtask
 
+// EYE WINDOW REPLAY
+
+// A software window is replayed from the ports by the rules of the eye
+// monitor: the code of every dwell on afe_dac_code, and the words on afe_dec
+// and afe_err that the dwell counts. The ports are taken at the falling edge,
+// where they hold the values that rising edge edge_count + 1 samples.
+localparam int REPLAY_STEPS = 7;
+localparam int REPLAY_CLOSED_OFFSET = 4;
+localparam longint REPLAY_FIGURE_MAX = (64'd1 << 24) - 1;
+
+bit          replay_armed = 0;                 // replay every accepted EYE_CMD START
+bit          replay_on = 0;
+int          replay_n = 10;
+int          replay_settle = 0;
+int          replay_length = 512;              // D
+int          replay_period = 520;              // P
+logic [13:0] replay_mask = 14'h3FFF;
+longint      replay_access = -1;               // access edge of the START
+longint      replay_first = -1;                // S_0
+longint      replay_end = -1;                  // S_(j+1), once the last dwell is decided
+int          replay_dwells;
+int          replay_offset;                    // cycle within the dwell
+int          replay_phase;                     // 0 search, 1 closed upper, 2 closed lower
+int          replay_edge;                      // eye 0 upper, eye 0 lower, ... eye 2 lower
+int          replay_step;
+int          replay_code;
+int          replay_next;
+int          replay_worst;
+int          replay_upper [3];
+int          replay_lower [3];
+int          replay_heights [3];
+int          replay_minimum;
+longint      replay_count;
+longint      replay_hits;
+longint      replay_saved;
+longint      replay_figure;
+int          replay_code_errors;
+string       replay_code_error;
+
+// changes of afe_dac_code outside a replayed window
+logic [6:0]  code_seen = '0;
+int          code_changes = 0;
+longint      code_change_at = -1;
+
+function automatic int replay_clamp(input int code);
+  return (code > 63) ? 63 : (code < -64) ? -64 : code;
+endfunction
+
+task automatic replay_begin(input longint access);
+  replay_on = 1;
+  replay_access = access;
+  replay_first = access + 2;
+  replay_end = -1;
+  replay_dwells = 0;
+  replay_offset = 0;
+  replay_phase = 0;
+  replay_edge = 0;
+  replay_step = REPLAY_STEPS - 1;
+  replay_code = -64 + (1 << replay_step);
+  for (int k = 0; k < 3; k++) begin
+    replay_upper[k] = -64;
+    replay_lower[k] = 63;
+  end
+  replay_count = 0;
+  replay_hits = 0;
+  replay_figure = 0;
+  replay_code_errors = 0;
+  replay_code_error = "";
+endtask
+
+task automatic replay_count_word();
+  int level;
+  int hit_error;
+  case (replay_phase)
+    0: begin
+      level = (replay_edge & 1) ? replay_edge >> 1 : (replay_edge >> 1) + 1;
+      hit_error = replay_edge & 1;
+    end
+    1: begin
+      level = replay_worst + 1;
+      hit_error = 0;
+    end
+    default: begin
+      level = replay_worst;
+      hit_error = 1;
+    end
+  endcase
+  for (int g = 0; g < 14; g++) begin
+    if (!replay_mask[g]) continue;
+    for (int l = 8 * g; l < 8 * g + 8; l++) begin
+      if (int'(afe_dec[2*l +: 2]) == level) begin
+        replay_count++;
+        if (int'(afe_err[l]) == hit_error) replay_hits++;
+      end
+    end
+  end
+endtask
+
+task automatic replay_finish();
+  replay_end = replay_first + longint'(replay_dwells + 1) * replay_period;
+endtask
+
+task automatic replay_decide();
+  bit above;
+  int eye;
+  bit lower;
+  above = (replay_hits << replay_n) > replay_count;
+  case (replay_phase)
+    0: begin
+      eye = replay_edge >> 1;
+      lower = replay_edge & 1;
+      if (!above) begin
+        if (lower) replay_lower[eye] = replay_code;
+        else replay_upper[eye] = replay_code;
+      end
+      if (replay_step > 0) begin
+        replay_step--;
+        replay_next = lower ? replay_lower[eye] - (1 << replay_step) : replay_upper[eye] + (1 << replay_step);
+      end else if (replay_edge < 5) begin
+        replay_edge++;
+        replay_step = REPLAY_STEPS - 1;
+        replay_next = (replay_edge & 1) ? 63 - (1 << replay_step) : -64 + (1 << replay_step);
+      end else begin
+        for (int k = 0; k < 3; k++)
+          replay_heights[k] = (replay_upper[k] > replay_lower[k]) ? replay_upper[k] - replay_lower[k] : 0;
+        replay_minimum = replay_heights[0];
+        replay_worst = 0;
+        for (int k = 1; k < 3; k++)
+          if (replay_heights[k] < replay_minimum) begin
+            replay_minimum = replay_heights[k];
+            replay_worst = k;
+          end
+        if (replay_minimum == 0) begin
+          replay_phase = 1;
+          replay_next = replay_clamp(replay_upper[replay_worst] + REPLAY_CLOSED_OFFSET);
+        end else replay_finish();
+      end
+    end
+    1: begin
+      replay_saved = replay_hits;
+      replay_phase = 2;
+      replay_next = replay_clamp(replay_lower[replay_worst] - REPLAY_CLOSED_OFFSET);
+    end
+    default: begin
+      replay_figure = replay_saved + replay_hits;
+      if (replay_figure > REPLAY_FIGURE_MAX) replay_figure = REPLAY_FIGURE_MAX;
+      replay_finish();
+    end
+  endcase
+  replay_count = 0;
+  replay_hits = 0;
+endtask
+
+task automatic replay_cycle(input longint now);
+  if (int'($signed(afe_dac_code)) != replay_code) begin
+    replay_code_errors++;
+    if (replay_code_errors == 1)
+      replay_code_error = $sformatf("afe_dac_code %0d in cycle S_0 + %0d (dwell %0d), expected %0d",
+                                    $signed(afe_dac_code), now - replay_first, replay_dwells, replay_code);
+  end
+  if (replay_offset > replay_settle && replay_offset <= replay_settle + replay_length) replay_count_word();
+  if (replay_offset == replay_settle + replay_length) replay_decide();
+  replay_offset++;
+  if (replay_offset == replay_period) begin
+    replay_offset = 0;
+    replay_dwells++;
+    replay_code = replay_next;
+    if (replay_end >= 0) replay_on = 0;
+  end
+endtask
+
+always @(negedge rx_clk) begin
+  longint now;
+  now = edge_count + 1;
+  if (replay_on && now >= replay_first) replay_cycle(now);
+  else if (afe_dac_code !== code_seen) begin
+    code_changes++;
+    if (code_change_at < 0) code_change_at = now;
+  end
+  code_seen = afe_dac_code;
+  if (replay_armed && !replay_on && psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && pready === 1'b1
+      && pslverr === 1'b0 && {paddr[11:2], 2'b00} == REG_EYE_CMD && pwdata[0] === 1'b1)
+    replay_begin(now);
+end
+
+// EYE START AT AN AUTO TRAINING START
+
+localparam int AUTO_FIRST = -16;               // access edges from the CDR lock rise
+localparam int AUTO_LAST = 16;
+
+task automatic read_eye_results(output logic [31:0] values [5]);
+  read_reg(REG_EYE_HEIGHT, values[0]);
+  read_reg(REG_EYE_CLOSED, values[1]);
+  for (int k = 0; k < 3; k++) read_reg(REG_EYE_EDGE0 + 12'(4 * k), values[2 + k]);
+endtask
+
+function automatic string result_names(int index);
+  case (index)
+    0:       return "EYE_HEIGHT";
+    1:       return "EYE_CLOSED";
+    default: return $sformatf("EYE_EDGE%0d", index - 2);
+  endcase
+endfunction
+
+// Register values of the replayed window
+function automatic void replay_results(output logic [31:0] values [5]);
+  values[0] = {8'(replay_minimum), 8'(replay_heights[2]), 8'(replay_heights[1]), 8'(replay_heights[0])};
+  values[1] = {6'd0, 2'(replay_worst), 24'(replay_figure)};
+  for (int k = 0; k < 3; k++) values[2 + k] = {16'd0, 8'(replay_lower[k]), 8'(replay_upper[k])};
+endfunction
+
+// The supervisor is idle with CDR lock low and AUTO set. afe_cdr_lock rises
+// just after edge R, and the EYE_CMD START has its access phase at edge
+// R + offset.
+task automatic auto_start_trial(input int index, input int offset, input bit climb, output bit accepted);
+  logic [31:0] status;
+  logic [31:0] early;
+  logic [31:0] data;
+  logic [31:0] kept [5];
+  logic [31:0] seen [5];
+  logic [31:0] expected [5];
+  logic [6:0]  code_before;
+  longint      rise;
+  longint      start;
+  bit          error;
+  bit          busy_early;
+  bit          busy_end;
+  bit          done;
+  int          end_shift;
+  string       what;
+
+  what = $sformatf("EYE_CMD START %0d cycles from the CDR lock rise", offset);
+
+  // known idle state
+  replay_on = 0;
+  afe_cdr_lock = 1'b0;
+  rx_cycles(8);
+  write_reg(REG_CTRL, 32'(1) << CTRL_STOP);
+  wait_dut_state(SUP_IDLE, 2000);
+  wait_eye_idle(60000);
+  for (int t = 0; t < 4; t++) u_partner.pc[t] = u_partner.preset_tab[0][t];
+  if (index % 2) u_partner.pc[1] = -7'sd4;      // heights differ from the last trial's
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  write_reg(REG_CNT_WINDOW, 32'h0);
+  write_reg(REG_CTRL, (32'(1) << CTRL_AUTO) | (climb ? 32'(1) << CTRL_CLIMB_EN : 32'h0));
+  rx_cycles(16);
+  read_reg(REG_STATUS, status);
+  check(status[2:0] == SUP_IDLE && !status[13], $sformatf("%s: STATUS 0x%08h before the trial, expected idle",
+                                                          what, status));
+  read_eye_results(kept);
+  code_before = afe_dac_code;
+  code_changes = 0;
+  code_change_at = -1;
+
+  // lock rise and START
+  rise = edge_count + 4 - AUTO_FIRST;
+  fork
+    begin
+      while (edge_count < rise) sync_edge();
+      afe_cdr_lock = 1'b1;
+    end
+    apb_at(rise + offset, 1, REG_EYE_CMD, 32'h1, data, error);
+  join
+  accepted = !error;
+
+  // Refused: nothing changes. The climber cannot start a window this soon,
+  // because the request engine runs init first.
+  if (!accepted) begin
+    read_reg(REG_STATUS, status);
+    read_reg(REG_IRQ_STATUS, data);
+    read_eye_results(seen);
+    check(!status[13], $sformatf("%s: PSLVERR, but STATUS 0x%08h shows the eye monitor busy", what, status));
+    check(!data[IRQ_EYE_DONE], $sformatf("%s: PSLVERR, but IRQ_STATUS 0x%02h has the eye-done bit", what, data));
+    check(afe_dac_code == code_before && code_changes == 0,
+          $sformatf("%s: PSLVERR, but afe_dac_code moved from %0d in cycle %0d", what, $signed(code_before),
+                    code_change_at));
+    foreach (seen[i])
+      check(seen[i] == kept[i], $sformatf("%s: PSLVERR, but %s changed from 0x%08h to 0x%08h", what,
+                                             result_names(i), kept[i], seen[i]));
+    $display("%s: PSLVERR", what);
+    if (climb) return;
+
+    // no window over the length of a closed one
+    rx_cycles(44 * replay_period + 64);
+    read_reg(REG_STATUS, status);
+    read_reg(REG_IRQ_STATUS, data);
+    read_eye_results(seen);
+    check(code_changes == 0, $sformatf("%s: PSLVERR, but afe_dac_code moved in cycle %0d", what, code_change_at));
+    check(!status[13] && !data[IRQ_EYE_DONE], $sformatf("%s: PSLVERR, then STATUS 0x%08h and IRQ_STATUS 0x%02h",
+                                                        what, status, data));
+    foreach (seen[i])
+      check(seen[i] == kept[i], $sformatf("%s: PSLVERR, but %s later changed from 0x%08h to 0x%08h", what,
+                                             result_names(i), kept[i], seen[i]));
+    expect_reg(REG_CNT_WINDOW, 32'h0, 32'hFFFF_FFFF, $sformatf("%s: CNT_WINDOW after PSLVERR", what));
+    check(status[2:0] == SUP_LOCAL_DONE, $sformatf("%s: state %0d, expected local done", what, status[2:0]));
+    return;
+  end
+
+  // Accepted: the window runs to its end. Busy is high from T + 1 to
+  // S_(j+1), read in the last busy cycle or in the first idle one by turns.
+  read_reg(REG_STATUS, early);
+  busy_early = early[13];
+  if (!busy_early && replay_code_errors > 0) begin
+    check(0, $sformatf({"%s: accepted without PSLVERR, but no window started (STATUS 0x%08h after the write, ",
+                        "%s)"}, what, early, replay_code_error));
+    return;
+  end
+  start = cycle;
+  while (replay_end < 0 && cycle - start < 46 * replay_period) sync_edge();
+  if (replay_end < 0) begin
+    check(0, $sformatf("%s: the replayed window did not end within %0d cycles", what, 46 * replay_period));
+    return;
+  end
+  end_shift = index % 2;
+  apb_at(replay_end + end_shift, 0, REG_STATUS, 32'h0, status, error);
+  busy_end = status[13];
+  while (irq_rise_edge <= replay_access && edge_count < replay_end + 64) sync_edge();
+  done = irq_rise_edge > replay_access;
+  read_reg(REG_IRQ_STATUS, data);
+  check(busy_early, $sformatf("%s: accepted, but STATUS 0x%08h right after the write shows the eye monitor idle",
+                              what, early));
+  check(busy_end == (end_shift == 0), $sformatf("%s: eye busy %0d at S_(j+1) + %0d, expected %0d", what, busy_end,
+                                                 end_shift, end_shift == 0));
+  // The done pulse comes in cycle S_(j+1) + 1, so IRQ_STATUS has the bit from
+  // S_(j+1) + 2 and the registered irq follows in S_(j+1) + 3.
+  check(done && irq_rise_edge == replay_end + 3,
+        $sformatf("%s: eye-done interrupt at edge %0d, expected %0d", what, done ? irq_rise_edge : -1,
+                  replay_end + 3));
+  check(data[IRQ_EYE_DONE], $sformatf("%s: IRQ_STATUS 0x%02h after the window lacks the eye-done bit", what, data));
+  check(replay_code_errors == 0, $sformatf("%s: %0d cycles off the replayed codes, first %s", what,
+                                           replay_code_errors, replay_code_error));
+  replay_results(expected);
+  read_eye_results(seen);
+  foreach (seen[i])
+    check(seen[i] == expected[i], $sformatf("%s: %s 0x%08h, the replayed window gives 0x%08h (before 0x%08h)",
+                                             what, result_names(i), seen[i], expected[i], kept[i]));
+  expect_reg(REG_CNT_WINDOW, 32'h1, 32'hFFFF_FFFF, $sformatf("%s: CNT_WINDOW after the window", what));
+  $display("%s: accepted, %0d dwells from edge %0d to %0d, irq at %0d, EYE_HEIGHT 0x%08h", what, replay_dwells,
+           replay_first, replay_end, irq_rise_edge, seen[0]);
+
+  // The climber's first window follows the software one. Its dwell 0 code
+  // comes no earlier than S_(j+1) + 2, since a start while busy is ignored.
+  if (climb) begin
+    start = cycle;
+    while (code_change_at < 0 && cycle - start < 40000) sync_edge();
+    check(code_change_at >= 0, $sformatf("%s: no climber window within 40,000 cycles of the software one", what));
+    if (code_change_at >= 0) begin
+      check(code_change_at >= replay_end + 2, $sformatf("%s: afe_dac_code moved in cycle %0d, the window ends at %0d",
+                                                        what, code_change_at, replay_end));
+      $display("%s: climber window code from edge %0d", what, code_change_at);
+    end
+  end else begin
+    read_reg(REG_STATUS, status);
+    check(code_changes == 0, $sformatf("%s: afe_dac_code moved outside the window in cycle %0d", what,
+                                       code_change_at));
+    check(status[2:0] == SUP_LOCAL_DONE, $sformatf("%s: state %0d, expected local done", what, status[2:0]));
+  end
+endtask
+
+// The partner never sends READY, so each training ends in local done. With
+// +CLIMB_EN=1 the climber trains and its first window must wait for ours.
+task automatic test_eye_start_at_auto();
+  int    climb;
+  bit    accepted [$];
+  bit    outcome;
+  int    changes;
+  int    last_accepted;
+  string pattern;
+  #1;
+  build_table();
+  partner_defaults();
+  climb = 0;
+  void'($value$plusargs("CLIMB_EN=%d", climb));
+  power_on();
+  afe_cdr_lock = 1'b0;
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  write_reg(REG_EYE_CFG, 32'h0000_000A);         // n = 10, no settle
+  write_reg(REG_EYE_MASK, 32'h0000_3FFF);
+  write_reg(REG_IRQ_ENABLE, 32'(1) << IRQ_EYE_DONE);
+  replay_n = 10;
+  replay_settle = 0;
+  replay_length = 1 << (replay_n - 1);
+  replay_period = replay_settle + replay_length + 8;
+  replay_mask = 14'h3FFF;
+  replay_armed = 1;
+
+  for (int offset = AUTO_FIRST; offset <= AUTO_LAST; offset++) begin
+    auto_start_trial(offset - AUTO_FIRST, offset, climb != 0, outcome);
+    accepted.push_back(outcome);
+  end
+  afe_cdr_lock = 1'b0;
+  rx_cycles(8);
+  write_reg(REG_CTRL, 32'(1) << CTRL_STOP);
+
+  // accepted up to one offset, refused from the next on
+  changes = 0;
+  last_accepted = AUTO_FIRST - 1;
+  pattern = "";
+  foreach (accepted[i]) begin
+    pattern = {pattern, accepted[i] ? "a" : "r"};
+    if (accepted[i]) last_accepted = AUTO_FIRST + i;
+    if (i > 0 && accepted[i] != accepted[i - 1]) changes++;
+  end
+  $display("EYE_CMD START from %0d to %0d cycles of the CDR lock rise (a accepted, r PSLVERR): %s", AUTO_FIRST,
+           AUTO_LAST, pattern);
+  check(accepted[0], $sformatf("START %0d cycles from the rise refused, the sweep does not start in idle", AUTO_FIRST));
+  check(!accepted[accepted.size() - 1], $sformatf("START %0d cycles from the rise accepted, the sweep ends in idle",
+                                                  AUTO_LAST));
+  check(changes == 1, $sformatf("the outcome changes %0d times over the sweep (%s), expected once", changes, pattern));
+  $display("last accepted START %0d cycles from the rise", last_accepted);
+endtask
+
 // DISPATCH
 
 task automatic run_regs_test(input string name);
   case (name)
-    "reg_reset_values": test_reg_reset_values();
-    "reg_access":       test_reg_access();
-    "reg_meetings":     test_reg_meetings();
-    "reg_saturate":     test_reg_saturate();
-    "reg_reset_access": test_reg_reset_access();
-    "bg_results":       test_bg_results();
-    default:            check(0, $sformatf("unknown test %s", name));
+    "reg_reset_values":  test_reg_reset_values();
+    "reg_access":        test_reg_access();
+    "reg_meetings":      test_reg_meetings();
+    "reg_saturate":      test_reg_saturate();
+    "reg_reset_access":  test_reg_reset_access();
+    "bg_results":        test_bg_results();
+    "eye_start_at_auto": test_eye_start_at_auto();
+    default:             check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
