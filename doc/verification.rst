@@ -47,7 +47,7 @@ source                      runs
 ==========================  ======================================================
 unit list                   all 6 (deframer, eye monitor and hill climber benches)
 top-level list              all 45, two of them on the partner loopback bench
-register list               all 12
+register list               all 17
 recovery list               all 29
 two-part list               all 5
 training list               ``eye_match`` 1 and 10, ``converge`` 101 and 113,

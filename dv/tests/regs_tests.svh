@@ -148,6 +148,55 @@ task automatic apb_at(input longint at_edge, input bit write, input logic [11:0]
                                                   address, read_edge[{address[11:2], 2'b00}], at_edge));
 endtask
 
+// Two writes with access phases at edge at_edge and gap edges later, driven
+// on the pins while the bus model is held off. The bus model cannot place a
+// back-to-back pair (gap 2), whose second setup phase is the cycle right
+// after the first access phase.
+task automatic apb_write_pair(input longint at_edge, input int gap, input logic [11:0] first_address,
+                              input logic [31:0] first_data, input logic [11:0] second_address,
+                              input logic [31:0] second_data, output bit first_error, output bit second_error);
+  longint second_edge;
+  first_error = 1'b1;
+  second_error = 1'b1;
+  second_edge = at_edge + gap;
+  if (gap < 2 || edge_count > at_edge - 3) begin
+    check(0, $sformatf("write pair at edge %0d and %0d edges later cannot be placed (edge %0d)", at_edge, gap,
+                       edge_count));
+    return;
+  end
+
+  u_apb.bus.get(1);
+  while (edge_count < at_edge - 3) sync_edge();
+  for (longint e = at_edge - 2; e <= second_edge; e++) begin
+    @(posedge rx_clk);
+    if (e == at_edge || e == second_edge) begin
+      check(pready === 1'b1 && !$isunknown(pslverr), $sformatf("PREADY %b, PSLVERR %b in the access phase at edge %0d",
+                                                               pready, pslverr, e));
+      if (e == at_edge) first_error = pslverr;
+      else second_error = pslverr;
+    end
+    if (e == at_edge - 2 || e == second_edge - 2) begin
+      u_apb.psel <= 1'b1;
+      u_apb.penable <= 1'b0;
+      u_apb.pwrite <= 1'b1;
+      u_apb.paddr <= (e == at_edge - 2) ? first_address : second_address;
+      u_apb.pwdata <= (e == at_edge - 2) ? first_data : second_data;
+    end else if (e == at_edge - 1 || e == second_edge - 1) begin
+      u_apb.penable <= 1'b1;
+    end else if (e == at_edge || e == second_edge) begin
+      u_apb.psel <= 1'b0;
+      u_apb.penable <= 1'b0;
+    end
+  end
+  u_apb.bus.put(1);
+  #1;
+
+  check(write_edge[{first_address[11:2], 2'b00}] == at_edge, $sformatf("write 0x%03h at edge %0d, wanted %0d",
+        first_address, write_edge[{first_address[11:2], 2'b00}], at_edge));
+  check(write_edge[{second_address[11:2], 2'b00}] == second_edge, $sformatf("write 0x%03h at edge %0d, wanted %0d",
+        second_address, write_edge[{second_address[11:2], 2'b00}], second_edge));
+endtask
+
 task automatic sync_edge();
   @(posedge rx_clk);
   #1;
@@ -1052,6 +1101,8 @@ end
 
 localparam int AUTO_FIRST = -16;               // access edges from the CDR lock rise
 localparam int AUTO_LAST = 16;
+localparam int STOP_FIRST = 2;                 // access edges from the STOP's
+localparam int STOP_LAST = 16;
 
 task automatic read_eye_results(output logic [31:0] values [5]);
   read_reg(REG_EYE_HEIGHT, values[0]);
@@ -1074,63 +1125,45 @@ function automatic void replay_results(output logic [31:0] values [5]);
   for (int k = 0; k < 3; k++) values[2 + k] = {16'd0, 8'(replay_lower[k]), 8'(replay_upper[k])};
 endfunction
 
-// The supervisor is idle with CDR lock low and AUTO set. afe_cdr_lock rises
-// just after edge R, and the EYE_CMD START has its access phase at edge
-// R + offset.
-task automatic auto_start_trial(input int index, input int offset, input bit climb, output bit accepted);
+// common trial start
+task automatic eye_trial_prepare(input string what, input int index, input logic [2:0] state,
+                                 output logic [31:0] kept [5], output logic [6:0] code_before);
   logic [31:0] status;
-  logic [31:0] early;
-  logic [31:0] data;
-  logic [31:0] kept [5];
-  logic [31:0] seen [5];
-  logic [31:0] expected [5];
-  logic [6:0]  code_before;
-  longint      rise;
-  longint      start;
-  bit          error;
-  bit          busy_early;
-  bit          busy_end;
-  bit          done;
-  int          end_shift;
-  string       what;
-
-  what = $sformatf("EYE_CMD START %0d cycles from the CDR lock rise", offset);
-
-  // known idle state
-  replay_on = 0;
-  afe_cdr_lock = 1'b0;
-  rx_cycles(8);
-  write_reg(REG_CTRL, 32'(1) << CTRL_STOP);
-  wait_dut_state(SUP_IDLE, 2000);
-  wait_eye_idle(60000);
   for (int t = 0; t < 4; t++) u_partner.pc[t] = u_partner.preset_tab[0][t];
   if (index % 2) u_partner.pc[1] = -7'sd4;      // heights differ from the last trial's
   write_reg(REG_IRQ_STATUS, 32'hFF);
   write_reg(REG_CNT_WINDOW, 32'h0);
-  write_reg(REG_CTRL, (32'(1) << CTRL_AUTO) | (climb ? 32'(1) << CTRL_CLIMB_EN : 32'h0));
   rx_cycles(16);
   read_reg(REG_STATUS, status);
-  check(status[2:0] == SUP_IDLE && !status[13], $sformatf("%s: STATUS 0x%08h before the trial, expected idle",
-                                                          what, status));
+  check(status[2:0] == state && !status[13],
+        $sformatf("%s: STATUS 0x%08h before the trial, expected state %0d and the eye monitor idle", what, status,
+                  state));
   read_eye_results(kept);
   code_before = afe_dac_code;
   code_changes = 0;
   code_change_at = -1;
+endtask
 
-  // lock rise and START
-  rise = edge_count + 4 - AUTO_FIRST;
-  fork
-    begin
-      while (edge_count < rise) sync_edge();
-      afe_cdr_lock = 1'b1;
-    end
-    apb_at(rise + offset, 1, REG_EYE_CMD, 32'h1, data, error);
-  join
-  accepted = !error;
+// A START either gets PSLVERR and changes nothing, or runs the replayed
+// window to its end. The supervisor then settles in final_state.
+task automatic eye_start_outcome(input string what, input int index, input bit error, input bit climb,
+                                 input logic [2:0] final_state, input logic [31:0] kept [5],
+                                 input logic [6:0] code_before);
+  logic [31:0] status;
+  logic [31:0] early;
+  logic [31:0] data;
+  logic [31:0] seen [5];
+  logic [31:0] expected [5];
+  longint      start;
+  bit          read_error;
+  bit          busy_early;
+  bit          busy_end;
+  bit          done;
+  int          end_shift;
 
   // Refused: nothing changes. The climber cannot start a window this soon,
   // because the request engine runs init first.
-  if (!accepted) begin
+  if (error) begin
     read_reg(REG_STATUS, status);
     read_reg(REG_IRQ_STATUS, data);
     read_eye_results(seen);
@@ -1157,7 +1190,7 @@ task automatic auto_start_trial(input int index, input int offset, input bit cli
       check(seen[i] == kept[i], $sformatf("%s: PSLVERR, but %s later changed from 0x%08h to 0x%08h", what,
                                              result_names(i), kept[i], seen[i]));
     expect_reg(REG_CNT_WINDOW, 32'h0, 32'hFFFF_FFFF, $sformatf("%s: CNT_WINDOW after PSLVERR", what));
-    check(status[2:0] == SUP_LOCAL_DONE, $sformatf("%s: state %0d, expected local done", what, status[2:0]));
+    check(status[2:0] == final_state, $sformatf("%s: state %0d, expected %0d", what, status[2:0], final_state));
     return;
   end
 
@@ -1177,7 +1210,7 @@ task automatic auto_start_trial(input int index, input int offset, input bit cli
     return;
   end
   end_shift = index % 2;
-  apb_at(replay_end + end_shift, 0, REG_STATUS, 32'h0, status, error);
+  apb_at(replay_end + end_shift, 0, REG_STATUS, 32'h0, status, read_error);
   busy_end = status[13];
   while (irq_rise_edge <= replay_access && edge_count < replay_end + 64) sync_edge();
   done = irq_rise_edge > replay_access;
@@ -1218,24 +1251,114 @@ task automatic auto_start_trial(input int index, input int offset, input bit cli
     read_reg(REG_STATUS, status);
     check(code_changes == 0, $sformatf("%s: afe_dac_code moved outside the window in cycle %0d", what,
                                        code_change_at));
-    check(status[2:0] == SUP_LOCAL_DONE, $sformatf("%s: state %0d, expected local done", what, status[2:0]));
+    check(status[2:0] == final_state, $sformatf("%s: state %0d, expected %0d", what, status[2:0], final_state));
   end
+endtask
+
+// The supervisor is idle with CDR lock low and AUTO set. afe_cdr_lock rises
+// just after edge R, and the EYE_CMD START has its access phase at edge
+// R + offset.
+task automatic auto_start_trial(input int index, input int offset, input bit climb, output bit accepted);
+  logic [31:0] data;
+  logic [31:0] kept [5];
+  logic [6:0]  code_before;
+  longint      rise;
+  bit          error;
+  string       what;
+
+  what = $sformatf("EYE_CMD START %0d cycles from the CDR lock rise", offset);
+
+  // known idle state
+  replay_on = 0;
+  afe_cdr_lock = 1'b0;
+  rx_cycles(8);
+  write_reg(REG_CTRL, 32'(1) << CTRL_STOP);
+  wait_dut_state(SUP_IDLE, 2000);
+  wait_eye_idle(60000);
+  write_reg(REG_CTRL, (32'(1) << CTRL_AUTO) | (climb ? 32'(1) << CTRL_CLIMB_EN : 32'h0));
+  eye_trial_prepare(what, index, SUP_IDLE, kept, code_before);
+
+  // lock rise and START
+  rise = edge_count + 4 - AUTO_FIRST;
+  fork
+    begin
+      while (edge_count < rise) sync_edge();
+      afe_cdr_lock = 1'b1;
+    end
+    apb_at(rise + offset, 1, REG_EYE_CMD, 32'h1, data, error);
+  join
+  accepted = !error;
+  eye_start_outcome(what, index, error, climb, SUP_LOCAL_DONE, kept, code_before);
+endtask
+
+// The supervisor waits in local done with CDR lock high. CTRL is written
+// with STOP, and AUTO or not, at edge W, and the EYE_CMD START has its access
+// phase at edge W + gap. With AUTO the supervisor leaves idle again at once.
+task automatic stop_start_trial(input int index, input int gap, input bit auto_start, output bit accepted);
+  logic [31:0] kept [5];
+  logic [31:0] ctrl;
+  logic [6:0]  code_before;
+  bit          stop_error;
+  bit          error;
+  string       what;
+
+  what = $sformatf("EYE_CMD START %0d cycles after STOP %s AUTO", gap, auto_start ? "with" : "without");
+
+  // training ended in local done
+  replay_on = 0;
+  afe_cdr_lock = 1'b1;
+  write_reg(REG_CTRL, 32'(1) << CTRL_AUTO);
+  wait_dut_state(SUP_LOCAL_DONE, 40000);
+  wait_eye_idle(60000);
+  eye_trial_prepare(what, index, SUP_LOCAL_DONE, kept, code_before);
+
+  // STOP and START
+  ctrl = (32'(1) << CTRL_STOP) | (auto_start ? 32'(1) << CTRL_AUTO : 32'h0);
+  apb_write_pair(edge_count + 4, gap, REG_CTRL, ctrl, REG_EYE_CMD, 32'h1, stop_error, error);
+  check(!stop_error, $sformatf("%s: CTRL 0x%08h got PSLVERR", what, ctrl));
+  accepted = !error;
+  eye_start_outcome(what, index, error, 0, auto_start ? SUP_LOCAL_DONE : SUP_IDLE, kept, code_before);
+endtask
+
+// The outcomes of a sweep go from accepted to refused exactly once.
+task automatic check_sweep(input bit accepted [$], input int first, input string from);
+  int    changes;
+  int    last_accepted;
+  int    last;
+  string pattern;
+  changes = 0;
+  last = first + accepted.size() - 1;
+  last_accepted = first - 1;
+  pattern = "";
+  foreach (accepted[i]) begin
+    pattern = {pattern, accepted[i] ? "a" : "r"};
+    if (accepted[i]) last_accepted = first + i;
+    if (i > 0 && accepted[i] != accepted[i - 1]) changes++;
+  end
+  $display("EYE_CMD START from %0d to %0d cycles %s (a accepted, r PSLVERR): %s", first, last, from, pattern);
+  check(accepted[0], $sformatf("START %0d cycles %s refused, the sweep does not start in idle", first, from));
+  check(!accepted[accepted.size() - 1], $sformatf("START %0d cycles %s accepted, the sweep ends in idle", last,
+                                                  from));
+  check(changes == 1, $sformatf("the outcome changes %0d times over the sweep (%s), expected once", changes, pattern));
+  $display("last accepted START %0d cycles %s", last_accepted, from);
 endtask
 
 // The partner never sends READY, so each training ends in local done. With
 // +CLIMB_EN=1 the climber trains and its first window must wait for ours.
+// +VIA=STOP reaches the AUTO start by a STOP from local done with CDR lock
+// high, instead of by the lock rise.
 task automatic test_eye_start_at_auto();
   int    climb;
+  string via;
   bit    accepted [$];
   bit    outcome;
-  int    changes;
-  int    last_accepted;
-  string pattern;
   #1;
   build_table();
   partner_defaults();
   climb = 0;
+  via = "LOCK";
   void'($value$plusargs("CLIMB_EN=%d", climb));
+  void'($value$plusargs("VIA=%s", via));
   power_on();
   afe_cdr_lock = 1'b0;
   wait_partner_lock(40000);
@@ -1250,30 +1373,35 @@ task automatic test_eye_start_at_auto();
   replay_mask = 14'h3FFF;
   replay_armed = 1;
 
-  for (int offset = AUTO_FIRST; offset <= AUTO_LAST; offset++) begin
-    auto_start_trial(offset - AUTO_FIRST, offset, climb != 0, outcome);
-    accepted.push_back(outcome);
-  end
-  afe_cdr_lock = 1'b0;
-  rx_cycles(8);
-  write_reg(REG_CTRL, 32'(1) << CTRL_STOP);
+  case (via)
+    "LOCK": begin
+      for (int offset = AUTO_FIRST; offset <= AUTO_LAST; offset++) begin
+        auto_start_trial(offset - AUTO_FIRST, offset, climb != 0, outcome);
+        accepted.push_back(outcome);
+      end
+      afe_cdr_lock = 1'b0;
+      rx_cycles(8);
+      write_reg(REG_CTRL, 32'(1) << CTRL_STOP);
+      check_sweep(accepted, AUTO_FIRST, "from the CDR lock rise");
+    end
+    "STOP": begin
+      check(climb == 0, "+VIA=STOP trains with CLIMB_EN 0 only");
 
-  // accepted up to one offset, refused from the next on
-  changes = 0;
-  last_accepted = AUTO_FIRST - 1;
-  pattern = "";
-  foreach (accepted[i]) begin
-    pattern = {pattern, accepted[i] ? "a" : "r"};
-    if (accepted[i]) last_accepted = AUTO_FIRST + i;
-    if (i > 0 && accepted[i] != accepted[i - 1]) changes++;
-  end
-  $display("EYE_CMD START from %0d to %0d cycles of the CDR lock rise (a accepted, r PSLVERR): %s", AUTO_FIRST,
-           AUTO_LAST, pattern);
-  check(accepted[0], $sformatf("START %0d cycles from the rise refused, the sweep does not start in idle", AUTO_FIRST));
-  check(!accepted[accepted.size() - 1], $sformatf("START %0d cycles from the rise accepted, the sweep ends in idle",
-                                                  AUTO_LAST));
-  check(changes == 1, $sformatf("the outcome changes %0d times over the sweep (%s), expected once", changes, pattern));
-  $display("last accepted START %0d cycles from the rise", last_accepted);
+      // A STOP without AUTO leaves the supervisor idle, so the closest pair must run a window.
+      stop_start_trial(0, STOP_FIRST, 0, outcome);
+      check(outcome, $sformatf("EYE_CMD START %0d cycles after STOP without AUTO refused in idle", STOP_FIRST));
+
+      // An access phase one cycle after the STOP's cannot be placed, because
+      // the START needs its setup phase in between.
+      for (int gap = STOP_FIRST; gap <= STOP_LAST; gap++) begin
+        stop_start_trial(gap - STOP_FIRST + 1, gap, 1, outcome);
+        accepted.push_back(outcome);
+      end
+      write_reg(REG_CTRL, 32'(1) << CTRL_STOP);
+      check_sweep(accepted, STOP_FIRST, "after the STOP");
+    end
+    default: check(0, $sformatf("+VIA=%s, expected LOCK or STOP", via));
+  endcase
 endtask
 
 // DISPATCH
