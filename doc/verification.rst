@@ -441,7 +441,12 @@ bundle driver   the driver takes only a launched load, whole, at most      abc p
                 comes first
 hill climber    an accepted move, and every preset after the first,        smtbmc yices,  3 s each
                 raises the recorded metric, which changes at no other      k-induction,
-                time than a run start (both builds of CM2_SEARCH)          k = 3
+                time than a run start, a lock loss while a preset          k = 5
+                command is only offered marks nothing, and the
+                lock-breaking mask and the marked settings are emptied
+                in the cycle after a clear and at no other time than a
+                start that finds all four presets marked (both builds
+                of CM2_SEARCH)
 deframer        lock exactly on LOCK_GOOD consecutive good frames in       abc pdr        63 s
                 candidate, loss exactly on LOSS_BAD consecutive bad
                 frames in lock, fields only from a good frame in lock,
@@ -461,8 +466,8 @@ Assumptions
 ~~~~~~~~~~~
 
 - Request engine and hill climber: none beyond the reset at the start. The
-  climber's handshake results, window results and lock losses are free, and
-  both builds of ``CM2_SEARCH`` are proved.
+  climber's start, abort and clear, handshake results, window results and
+  lock losses are free, and both builds of ``CM2_SEARCH`` are proved.
 - Responder: frame-good pulses are at least 12 cycles apart, which the
   deframer proof shows for its frame ends. A CRC error or a lock loss between
   two frames is a pulse that does not come, so the harness keeps its own last
@@ -507,10 +512,11 @@ Names read inside the units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Most properties are stated on ports. The climber harness reads the recorded
-metric, the accept strobe and the preset take inside the climber, the
-crossing harness reads the capture strobe inside the bundle capture, and the
-deframer harness reads the frame verdict and the candidate entry, as their
-simulation checkers do. The responder harness ties the last-request
+metric, the accept strobe, the preset take, the command state, the
+lock-breaking mask, the full-mask start and the valid bits of the marked
+settings inside the climber, the crossing harness reads the capture strobe
+inside the bundle capture, and the deframer harness reads the frame verdict
+and the candidate entry, as their simulation checkers do. The responder harness ties the last-request
 register, the first pipeline stage, the magnitude sum, the headroom flags
 and the fallback hold to its own state. A renamed register must be renamed there too.
 

@@ -9,6 +9,7 @@ module blt_hill_climber #(
     /* verilator lint_off SYMRSVDWORD */
     input  wire        abort,
     /* verilator lint_on SYMRSVDWORD */
+    input  wire        clear,
     input  wire [ 7:0] cfg_win_budget,
     input  wire [ 9:0] cfg_hs_budget,
     input  wire        lock_loss,
@@ -78,9 +79,6 @@ module blt_hill_climber #(
   localparam [JOB_W-1:0] JOB_STEP = 2'd2;  // one step of a move
   localparam [JOB_W-1:0] JOB_REVERT = 2'd3;  // one step back after a rejected move
 
-  localparam integer CLEAR_W = 2;
-  localparam [CLEAR_W-1:0] CLEAR_DELAY = 2'd3;
-  localparam [CLEAR_W-1:0] CLEAR_LAST = 2'd1;
   localparam [STEP_W-1:0] FIRST_STEP = HCL_START_STEP[STEP_W-1:0];
   localparam [STEP_W-1:0] LAST_STEP = 2'd1;
   localparam CM2_BUILT = (CM2_SEARCH == 1);
@@ -107,7 +105,6 @@ module blt_hill_climber #(
   reg win_start_q;
   reg window_pending_q;  // own window in flight, kept over a start but not an abort
   reg [3:0] lock_mask_q;
-  reg [CLEAR_W-1:0] clear_count_q;  // abort seen, mask cleared unless a start follows
 
   // PRESET SCAN
   reg [2:0] scan_q;  // preset index, 4 once all are done
@@ -180,29 +177,13 @@ module blt_hill_climber #(
   wire [3:0] lock_mask_marked = lock_mask_q | ({3'd0, lock_mark} << cmd_preset_q);
   wire mask_full_start = start & (lock_mask_marked == 4'hF);
 
-  // A restart comes as an abort followed by a start, and keeps the mask. An abort that no
-  // start follows within CLEAR_DELAY cycles (stop, or entry to failed) clears it.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_count_q <= {CLEAR_W{1'b0}};
-    end else if (start) begin
-      clear_count_q <= {CLEAR_W{1'b0}};
-    end else if (abort) begin
-      clear_count_q <= CLEAR_DELAY;
-    end else if (clear_count_q != {CLEAR_W{1'b0}}) begin
-      clear_count_q <= clear_count_q - 1'b1;
-    end
-  end
-
-  wire mask_clear = ~start & ~abort & (clear_count_q == CLEAR_LAST);
-
+  // A restart aborts without a clear, so the mask survives it. A clear also wins over a start
+  // in its cycle, because that training began before the STOP or failed entry behind the clear.
   // A full mask would leave nothing to measure, so a start clears it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_mask_q <= 4'd0;
-    end else if (mask_clear) begin
-      lock_mask_q <= 4'd0;
-    end else if (mask_full_start) begin
+    end else if (clear || mask_full_start) begin
       lock_mask_q <= 4'd0;
     end else begin
       lock_mask_q <= lock_mask_marked;
@@ -393,7 +374,7 @@ module blt_hill_climber #(
   end
 
   wire mark_write = lock_loss & move_in_flight & ~far_marked_q;
-  wire marks_clear = mask_clear | mask_full_start;
+  wire marks_clear = clear | mask_full_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -54,6 +54,7 @@ module blt_rx_glue #(
     // hill climber
     output wire        hcl_start,
     output wire        hcl_abort,
+    output wire        hcl_clear,
     // eye monitor
     input  wire        hcl_win_start,
     input  wire        sw_win_start,
@@ -139,9 +140,10 @@ module blt_rx_glue #(
   assign sw_res_valid  = req_res_valid & cmd_owner_sw_q;
   assign sup_req_fail  = req_fail & ~cmd_owner_sw_q & ~settle_q;
 
-  // HILL CLIMBER START AND ABORT
+  // HILL CLIMBER START, ABORT AND CLEAR
   assign hcl_start     = hcl_start_q;
   assign hcl_abort     = sup_restart_pulse | sup_go_idle | sup_failed_entered;
+  assign hcl_clear     = sup_go_idle | sup_failed_entered;
 
   // EYE MONITOR OWNERSHIP
   // A climber window whose climber was aborted runs to its end and its result

@@ -213,6 +213,7 @@ module blt_top #(
 
   wire                          blt_hcl_start;
   wire                          blt_hcl_abort;
+  wire                          blt_hcl_clear;
   wire                          blt_hcl_cmd_valid;
   wire [                   1:0] blt_hcl_cmd_type;
   wire [                   1:0] blt_hcl_cmd_tap;
@@ -341,6 +342,7 @@ module blt_top #(
       .sup_req_fail         (blt_sup_req_fail),
       .hcl_start            (blt_hcl_start),
       .hcl_abort            (blt_hcl_abort),
+      .hcl_clear            (blt_hcl_clear),
       .hcl_win_start        (blt_hcl_win_start),
       .sw_win_start         (blt_reg_eye_start),
       .eye_win_busy         (blt_eye_win_busy),
@@ -488,6 +490,7 @@ module blt_top #(
       .rst_n         (rx_rst_sync_n),
       .start         (blt_hcl_start),
       .abort         (blt_hcl_abort),
+      .clear         (blt_hcl_clear),
       .cfg_win_budget(blt_reg_cfg_win_budget),
       .cfg_hs_budget (blt_reg_cfg_hs_budget),
       .lock_loss     (blt_dfr_lock_loss),

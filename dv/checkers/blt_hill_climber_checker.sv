@@ -7,6 +7,7 @@ module blt_hill_climber_checker #(
     /* verilator lint_off SYMRSVDWORD */
     input logic        abort,
     /* verilator lint_on SYMRSVDWORD */
+    input logic        clear,
     input logic        lock_loss,
     input logic        cmd_valid,
     input logic [ 1:0] cmd_type,
@@ -241,6 +242,32 @@ module blt_hill_climber_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid == in_command)
   else $error("climber: command offered outside ST_COMMAND, or not offered in it");
 
+  // STOP AND FAILED ENTRY
+  // A clear comes with an abort, so nothing can be marked between it and the next start.
+  logic stopped;  // clear seen and no start since
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped <= 1'b0;
+    end else if (clear) begin
+      stopped <= 1'b1;
+    end else if (start) begin
+      stopped <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> abort)
+  else $error("climber: clear without abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |=> ((lock_mask == 4'd0) && (mark_valid == 4'd0)))
+  else $error("climber: lock mask %b, marked settings %b after a clear", lock_mask, mark_valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (start && stopped) |-> ((lock_mask == 4'd0) && (mark_valid == 4'd0)))
+  else $error("climber: lock mask %b, marked settings %b at the first start after a clear",
+              lock_mask, mark_valid);
+
   // WINDOWS
   assert property (@(posedge clk) disable iff (!rst_n) win_start |-> !window_pending)
   else $error("climber: window started while one is in flight");
@@ -267,6 +294,7 @@ bind blt_hill_climber blt_hill_climber_checker #(
     .rst_n       (rst_n),
     .start       (start),
     .abort       (abort),
+    .clear       (clear),
     .lock_loss   (lock_loss),
     .cmd_valid   (cmd_valid),
     .cmd_type    (cmd_type),

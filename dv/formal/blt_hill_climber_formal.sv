@@ -5,6 +5,7 @@ module blt_hill_climber_formal #(
     input wire        rst_n,
     input wire        start,
     input wire        abort,
+    input wire        clear,
     input wire [ 7:0] cfg_win_budget,
     input wire [ 9:0] cfg_hs_budget,
     input wire        lock_loss,
@@ -35,6 +36,7 @@ module blt_hill_climber_formal #(
       .rst_n         (rst_n),
       .start         (start),
       .abort         (abort),
+      .clear         (clear),
       .cfg_win_budget(cfg_win_budget),
       .cfg_hs_budget (cfg_hs_budget),
       .lock_loss     (lock_loss),
@@ -109,6 +111,32 @@ module blt_hill_climber_formal #(
     end
   end
 
+  // MASK AND MARKED SETTINGS
+  // Both are cleared only by a clear or by a start that finds every preset marked.
+  wire        full_start = u_climber.mask_full_start;
+  wire [ 3:0] mark_valid = {
+    u_climber.g_mark[3].valid_q,
+    u_climber.g_mark[2].valid_q,
+    u_climber.g_mark[1].valid_q,
+    u_climber.g_mark[0].valid_q
+  };
+
+  reg  [ 3:0] mark_valid_q;
+  reg         clear_q;
+  reg         full_start_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_valid_q <= 4'd0;
+      clear_q      <= 1'b0;
+      full_start_q <= 1'b0;
+    end else begin
+      mark_valid_q <= mark_valid;
+      clear_q      <= clear;
+      full_start_q <= full_start;
+    end
+  end
+
   wire better = (recorded_min > min_q) ||
       ((recorded_min == 8'd0) && (min_q == 8'd0) && (recorded_fig < fig_q));
   wire same = (recorded_min == min_q) && (recorded_fig == fig_q);
@@ -128,6 +156,15 @@ module blt_hill_climber_formal #(
 
       // a preset command not yet taken has had no handshake, so it marks nothing
       if (waiting_loss_q) assert ((lock_mask & ~mask_q) == 4'd0);
+
+      // a clear empties the mask and the marked settings at once, whatever starts with it
+      if (clear_q) assert ((lock_mask == 4'd0) && (mark_valid == 4'd0));
+
+      // nothing else empties them, so both survive a restart
+      if (!clear_q && !full_start_q) begin
+        assert ((mask_q & ~lock_mask) == 4'd0);
+        assert ((mark_valid_q & ~mark_valid) == 4'd0);
+      end
     end
   end
 

@@ -20,6 +20,7 @@ module tb_climber;
   logic        rst_n;
   logic        start;
   logic        abort;
+  logic        clear;
   logic [ 7:0] cfg_win_budget;
   logic [ 9:0] cfg_hs_budget;
   logic        lock_loss;
@@ -51,6 +52,7 @@ module tb_climber;
       .rst_n         (rst_n),
       .start         (start),
       .abort         (abort),
+      .clear         (clear),
       .cfg_win_budget(cfg_win_budget),
       .cfg_hs_budget (cfg_hs_budget),
       .lock_loss     (lock_loss),
@@ -779,11 +781,15 @@ module tb_climber;
     pulse_start();
   endtask
 
-  task automatic pulse_abort();
+  // A STOP or the entry to failed: an abort with a clear, which empties the mask and the
+  // marked settings.
+  task automatic pulse_stop();
     @(posedge clk);
     abort <= 1'b1;
+    clear <= 1'b1;
     @(posedge clk);
     abort <= 1'b0;
+    clear <= 1'b0;
     expected_mask = 4'h0;
     expected_marks.delete();
   endtask
@@ -972,7 +978,7 @@ module tb_climber;
     fail_at = 0;
   endtask
 
-  // A run cut short by a start or an abort at a random point.
+  // A run cut short by a start or a stop at a random point.
   task automatic cut_run(input bit use_abort, input string label);
     int cut_q[$];
     int done_before;
@@ -986,14 +992,14 @@ module tb_climber;
       return;
     end
     if (use_abort) begin
-      pulse_abort();
+      pulse_stop();
       @(negedge clk);
       compare_queue(previous_q, expected_q, 1, label);
       if (busy) fail($sformatf("%s: busy after abort", label));
       cycles(300);
       if (observed_q.size() != 0) fail($sformatf("%s: activity after abort", label));
       if (done_count != done_before) fail($sformatf("%s: done after abort", label));
-      if (lock_mask != 4'h0) fail($sformatf("%s: lock mask kept over abort", label));
+      if (lock_mask != 4'h0) fail($sformatf("%s: lock mask kept over a stop", label));
     end else begin
       cut_q = expected_q;
       full_run(80, 250, {label, " restart"});
@@ -1144,6 +1150,43 @@ module tb_climber;
                      event_text(observed_q[0]), first));
   endtask
 
+  // A stop with a start gap cycles later, or in the same cycle for 0, where the stop's abort
+  // wins the run. The stop empties the mask and the marks, so the run measures every preset.
+  task automatic stop_then_start(input int gap, input string label);
+    cfg_win_budget = 8'd80;
+    cfg_hs_budget  = 10'd250;
+    expected_mask  = 4'h0;
+    expected_marks.delete();
+    reference_run(expected_mask, 80, 250);
+    @(posedge clk);
+    abort <= 1'b1;
+    clear <= 1'b1;
+    start <= (gap == 0);
+    @(posedge clk);
+    abort <= 1'b0;
+    clear <= 1'b0;
+    start <= 1'b0;
+    if (gap > 0) begin
+      cycles(gap - 1);
+      start <= 1'b1;
+      @(posedge clk);
+      start <= 1'b0;
+    end
+    @(negedge clk);
+    checks++;
+    if (lock_mask != 4'h0) fail($sformatf("%s: lock mask %b at the start", label, lock_mask));
+    compare_marks({label, " at the start"});
+    if (gap == 0) begin
+      if (busy) fail($sformatf("%s: busy after a stop with a start", label));
+      full_run(80, 250, {label, " after"});
+      return;
+    end
+    if (!busy) fail($sformatf("%s: not busy after start", label));
+    wait_done(label);
+    compare_queue(observed_q, expected_q, 0, label);
+    compare_results(label);
+  endtask
+
   // Index of an event of the reference run by role and, where not 0, by the move's step,
   // the step number within the move and the pass. Returns -1 when there is none.
   function automatic int pick_event(input int role, input int step, input int index, input int pass,
@@ -1266,6 +1309,7 @@ module tb_climber;
     rst_n = 1'b0;
     start = 1'b0;
     abort = 1'b0;
+    clear = 1'b0;
     cfg_win_budget = 8'd80;
     cfg_hs_budget = 10'd250;
     lock_armed = 0;
@@ -1360,17 +1404,23 @@ module tb_climber;
     full_run(80, 250, "lock full");
     if (lock_mask != 4'h0) fail("full lock mask not cleared by start");
 
-    // the mask holds over starts and clears on abort
+    // the mask holds over starts and over an abort without a clear, and a stop clears it
     for (int r = 0; r < runs / 2; r++) begin
       new_surface(0);
       lock_run($urandom_range(3), 40, $sformatf("lock random %0d", r));
       full_run(80, 250, $sformatf("lock kept %0d", r));
       expected_kept = expected_mask;
       if (r[0]) begin
-        pulse_abort();
-        if (lock_mask != expected_kept) fail("lock mask changed at once by abort");
+        @(posedge clk);
+        abort <= 1'b1;
+        @(posedge clk);
+        abort <= 1'b0;
         cycles(4);
-        if (lock_mask != 4'h0) fail("lock mask kept over abort");
+        @(negedge clk);
+        if (lock_mask != expected_kept) fail("lock mask changed by an abort without a clear");
+        pulse_stop();
+        @(negedge clk);
+        if (lock_mask != 4'h0) fail("lock mask kept over a stop");
         full_run(80, 250, $sformatf("lock cleared %0d", r));
       end
     end
@@ -1396,7 +1446,7 @@ module tb_climber;
     return_locks = 0;
     for (int r = 0; (r < 4 * runs) && (return_locks < 4); r++) begin
       new_surface(0);
-      pulse_abort();
+      pulse_stop();
       cycles(5);
       lock_return_run($sformatf("lock return %0d", r), fired);
       return_locks += fired;
@@ -1406,7 +1456,7 @@ module tb_climber;
     // lock loss while the first preset waits for the engine, with 0 to 3 presets marked
     for (int r = 0; r < 4; r++) begin
       new_surface(0);
-      pulse_abort();
+      pulse_stop();
       cycles(5);
       for (int p = 0; p < r; p++) begin
         lock_run(p, 3, $sformatf("lock offered %0d mark %0d", r, p));
@@ -1420,7 +1470,7 @@ module tb_climber;
     placed = 0;
     for (int r = 0; r < runs; r++) begin
       new_surface(0);
-      pulse_abort();
+      pulse_stop();
       cycles(5);
       climb_lock_run(ROLE_STEP, 2, 1 + (r % 2), 0, 0, $sformatf("climb step %0d", r), fired);
       placed += fired;
@@ -1431,7 +1481,7 @@ module tb_climber;
     placed = 0;
     for (int r = 0; r < runs; r++) begin
       new_surface(r[0]);
-      pulse_abort();
+      pulse_stop();
       cycles(5);
       climb_lock_run(ROLE_WINDOW, 0, 0, 0, 0, $sformatf("climb window %0d", r), fired);
       placed += fired;
@@ -1442,7 +1492,7 @@ module tb_climber;
     placed = 0;
     for (int r = 0; r < runs; r++) begin
       new_surface(0);
-      pulse_abort();
+      pulse_stop();
       cycles(5);
       climb_lock_run(ROLE_REVERT, 0, 0, 0, 0, $sformatf("climb revert %0d", r), fired);
       placed += fired;
@@ -1453,7 +1503,7 @@ module tb_climber;
     // oldest, which with c(-2) built is the first step of the unmarked run, so the next run
     // requests it again.
     new_surface(0);
-    pulse_abort();
+    pulse_stop();
     cycles(5);
     marks_made = 0;
     oldest = '0;
@@ -1472,19 +1522,19 @@ module tb_climber;
       fail($sformatf("climb fifth: %0d marks made, 5 expected", marks_made));
     end
 
-    // marks cleared by an abort that no start follows (stop or failed)
+    // marks cleared by a stop or the entry to failed
     placed = 0;
     for (int r = 0; r < runs / 2; r++) begin
       new_surface(0);
-      pulse_abort();
+      pulse_stop();
       cycles(5);
       climb_lock_run(r[0] ? ROLE_WINDOW : ROLE_STEP, 0, 0, 0, 0, $sformatf("climb stop %0d", r),
                      fired);
       if (!fired) continue;
       placed++;
       cleared = expected_marks[0];
-      pulse_abort();
-      cycles(4);
+      pulse_stop();
+      @(negedge clk);
       compare_marks($sformatf("climb stop %0d cleared", r));
       full_run(80, 250, $sformatf("climb stop %0d after", r));
       if (!step_requests(cleared))
@@ -1492,9 +1542,28 @@ module tb_climber;
     end
     if (placed == 0) fail("no mark was cleared by a stop");
 
+    // A stop with a start 0 to 3 cycles later, after a preset and a setting were marked. The
+    // start must find the mask and the marks empty.
+    for (int gap = 0; gap <= 3; gap++) begin
+      new_surface(0);
+      pulse_stop();
+      cycles(5);
+      lock_run(1, 3, $sformatf("stop start %0d lock", gap));
+      fired = 0;
+      for (int r = 0; (r < 8) && !fired; r++) begin
+        climb_lock_run(ROLE_STEP, 0, 0, 0, 0, $sformatf("stop start %0d climb %0d", gap, r),
+                       fired);
+      end
+      checks++;
+      if (!expected_mask[1] || (lock_mask != expected_mask) || (expected_marks.size() == 0))
+        fail($sformatf("stop start %0d: mask %b and %0d marks before the stop", gap, lock_mask,
+                       expected_marks.size()));
+      stop_then_start(gap, $sformatf("stop start %0d", gap));
+    end
+
     // marks cleared by a start that finds all four presets marked
     new_surface(0);
-    pulse_abort();
+    pulse_stop();
     cycles(5);
     climb_lock_run(ROLE_WINDOW, 0, 0, 0, 0, "climb full mask", fired);
     if (!fired) fail("climb full mask: no mark placed");
@@ -1504,7 +1573,7 @@ module tb_climber;
 
     // marks cleared by a receive reset
     new_surface(0);
-    pulse_abort();
+    pulse_stop();
     cycles(5);
     climb_lock_run(ROLE_STEP, 0, 0, 0, 0, "climb reset", fired);
     if (!fired) fail("climb reset: no mark placed");
@@ -1524,7 +1593,7 @@ module tb_climber;
     placed = 0;
     for (int r = 0; (r < 4 * runs) && (placed < 3); r++) begin
       new_surface(0);
-      pulse_abort();
+      pulse_stop();
       cycles(5);
       climb_lock_run(ROLE_WINDOW, 1, 0, 1, 0, $sformatf("climb converge %0d", r), fired);
       if (fired && (expected_reason == HCL_CONVERGED) && (expected_final_rejected > 0)) placed++;
