@@ -48,7 +48,7 @@ source                      runs
 unit list                   all 6 (deframer, eye monitor and hill climber benches)
 top-level list              all 45, two of them on the partner loopback bench
 register list               all 12
-recovery list               all 33
+recovery list               all 38
 two-part list               all 5
 training list               ``eye_match`` 1 and 10, ``converge`` 101 and 113,
                             ``partner_max``, ``closed_start``, ``mission_power``

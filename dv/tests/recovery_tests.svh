@@ -17,6 +17,7 @@ function automatic longint recovery_cycles(string name);
     "fallback_step_refused":    return 100000;
     "stop_at_failed_entry":     return 200000;
     "lock_loss_offered_preset": return 200000;
+    "mask_clear_at_stop":       return 1500000;
     default:                    return 0;
   endcase
 endfunction
@@ -1806,6 +1807,252 @@ task automatic test_lock_loss_offered_preset();
                                                             which, data));
 endtask
 
+// LOCK-BREAKING MASK AT STOP AND FAILED
+
+localparam int CLEAR_BLOCKED   = 1;             // preset garbled by +BLOCK_COEF
+localparam int CLEAR_STALE     = 12 * 8;        // half of HOLD_MIN (HOLD_CFG 0x00101010)
+localparam int CLEAR_WINDOWS   = 12 * 10000;    // two preset windows with their handshakes
+localparam int CLEAR_GAPS [4]  = '{2, 3, 4, 8};
+
+// Two CTRL writes driven on the APB pins, with access phases at edge
+// first_edge and gap edges later. The bus model leaves three cycles between
+// accesses, so a gap of 2 needs the second setup phase in the cycle right
+// after the first access phase.
+task automatic ctrl_pair(input logic [31:0] first, input int gap, input logic [31:0] second,
+                         output longint first_edge);
+  logic [31:0] data [2];
+  longint      access [2];
+  longint      next;
+
+  check(gap >= 2, $sformatf("CTRL writes %0d cycles apart, APB needs 2", gap));
+  data[0] = first;
+  data[1] = second;
+  u_apb.bus.get(1);
+  @(posedge rx_clk);
+  #1;
+  access[0] = edge_count + 2;
+  access[1] = access[0] + gap;
+  first_edge = access[0];
+
+  // one edge a pass, setup phase then access phase of each write
+  while (edge_count < access[1]) begin
+    next = edge_count + 1;
+    u_apb.psel = 1'b0;
+    u_apb.penable = 1'b0;
+    for (int w = 0; w < 2; w++)
+      if (next == access[w] - 1 || next == access[w]) begin
+        u_apb.psel = 1'b1;
+        u_apb.penable = next == access[w];
+        u_apb.pwrite = 1'b1;
+        u_apb.paddr = REG_CTRL;
+        u_apb.pwdata = data[w];
+      end
+    @(posedge rx_clk);
+    if (u_apb.penable)
+      check(pready === 1'b1 && pslverr === 1'b0, $sformatf("CTRL write %08h at edge %0d: PREADY %b, PSLVERR %b",
+                                                          u_apb.pwdata, next, pready, pslverr));
+    #1;
+    if (u_apb.penable)
+      check(write_edge[REG_CTRL] == next, $sformatf("CTRL write %08h not seen by the bus probe at edge %0d",
+                                                    u_apb.pwdata, next));
+  end
+  u_apb.psel = 1'b0;
+  u_apb.penable = 1'b0;
+  u_apb.bus.put(1);
+endtask
+
+// Waits for the mask to hold the blocked preset, for lock, and for a
+// handshake after the lock that the partner follows with eight good frames of
+// hold, so that no request of ours is on the line at the next command.
+task automatic clear_trial_ready(input string what, output bit ready);
+  logic [31:0] result;
+  longint      start;
+  int          seen;
+  int unsigned good;
+  int          holds;
+
+  ready = 0;
+  start = cycle;
+  forever begin
+    read_reg(REG_HCL_RESULT, result);
+    if (result[19:16] == 4'(1 << CLEAR_BLOCKED)) break;
+    if (cycle - start > CLEAR_WINDOWS) begin
+      check(0, $sformatf("%s: lock-breaking mask %h after %0d cycles of training, expected %h from preset %0d", what,
+                         result[19:16], cycle - start, 4'(1 << CLEAR_BLOCKED), CLEAR_BLOCKED));
+      return;
+    end
+    rx_cycles(48);
+  end
+
+  read_until_lock(1, 12 * 200, ready);
+  check(ready, $sformatf("%s: no lock within 200 slots of the mask reading %h", what, result[19:16]));
+  if (!ready) return;
+
+  // a handshake, then hold
+  ready = 0;
+  seen = edges.size();
+  start = cycle;
+  while (edges.size() == seen) begin
+    if (cycle - start > CLEAR_WINDOWS) begin
+      check(0, $sformatf("%s: no request reached the partner within %0d cycles of lock", what, CLEAR_WINDOWS));
+      return;
+    end
+    rx_cycles(12);
+  end
+  good = u_partner.rx_good_count;
+  holds = 0;
+  start = cycle;
+  while (holds < 8) begin
+    if (cycle - start > 12 * 200) begin
+      check(0, $sformatf("%s: the partner saw no 8 frames of hold in a row within 200 slots of a request", what));
+      return;
+    end
+    rx_cycles(1);
+    if (u_partner.rx_good_count != good) begin
+      good = u_partner.rx_good_count;
+      holds = (u_partner.rx_req == 16'h0000) ? holds + 1 : 0;
+    end
+  end
+  ready = 1;
+endtask
+
+function automatic string request_name(request_edge_t entry);
+  if (entry.preset) return $sformatf("preset %0d", entry.index);
+  return $sformatf("tap %0d code %0d", entry.index, entry.code);
+endfunction
+
+// After a training start at edge `start_edge`: training (with the restart
+// count cleared by START), a mask of 0 at once and at the climber's first
+// request, and presets 0 and then 1 requested. Requests that reach the
+// partner within CLEAR_STALE cycles were sent before the start and are left
+// out.
+task automatic clear_check(input string what, input longint start_edge, input bit count_cleared);
+  logic [31:0]   status;
+  logic [31:0]   result;
+  request_edge_t requests [$];
+  longint        start;
+  bit            mask_wrong;
+
+  read_reg(REG_STATUS, status);
+  check(status[2:0] == SUP_TRAIN, $sformatf("%s: STATUS %08h after the start, expected training", what, status));
+  if (count_cleared)
+    check(status[23:16] == 0, $sformatf("%s: STATUS %08h after START, expected a restart count of 0", what, status));
+  read_reg(REG_HCL_RESULT, result);
+  mask_wrong = result[19:16] != 4'h0;
+  check(!mask_wrong, $sformatf("%s: lock-breaking mask %h after the start, expected 0", what, result[19:16]));
+
+  // the climber's first two requests
+  start = cycle;
+  forever begin
+    requests = {};
+    foreach (edges[i]) if (edges[i].at > start_edge + CLEAR_STALE) requests.push_back(edges[i]);
+    if (requests.size() == 1 && !mask_wrong) begin
+      read_reg(REG_HCL_RESULT, result);
+      mask_wrong = result[19:16] != 4'h0;
+      check(!mask_wrong, $sformatf("%s: lock-breaking mask %h at the climber's first request, expected 0", what,
+                                   result[19:16]));
+    end
+    if (requests.size() >= 2) break;
+    if (cycle - start > CLEAR_WINDOWS) begin
+      check(0, $sformatf("%s: %0d requests reached the partner within %0d cycles of the start, expected 2", what,
+                         requests.size(), CLEAR_WINDOWS));
+      return;
+    end
+    rx_cycles(12);
+  end
+  check(requests[0].preset && requests[0].index == 0 && requests[1].preset && requests[1].index == 1,
+        $sformatf("%s: the climber requested %s, then %s, expected preset 0, then preset 1", what,
+                  request_name(requests[0]), request_name(requests[1])));
+  $display("cycle %0d: %s, mask %h, requests %s and %s", cycle, what, result[19:16], request_name(requests[0]),
+           request_name(requests[1]));
+endtask
+
+// Preset 1 breaks lock (+BLOCK_COEF), so the climber marks it and the mask
+// reads 2 once training has recovered. Each trial then clears the mask by
+// one of the ways below, which is followed within a few cycles by a training
+// start, and the next training must measure every preset again:
+//   +CASE=AUTO    STOP with AUTO in one write, AUTO starting at once
+//   +CASE=STOP    STOP, then START 2, 3, 4 and 8 cycles later
+//   +CASE=FAILED  a software RESTART above MAX_RESTARTS, which enters failed
+//                 in the cycle after it takes effect, then START 2, 3, 4 and 8
+//                 cycles after the RESTART
+// A preset 1 handshake then breaks lock again and marks it for the next
+// trial.
+task automatic test_mask_clear_at_stop();
+  string       which;
+  string       what;
+  logic [31:0] status;
+  logic [31:0] data;
+  longint      first_edge;
+  int unsigned good;
+  bit          ready;
+
+  which = "STOP";
+  void'($value$plusargs("CASE=%s", which));
+  if (which != "AUTO" && which != "STOP" && which != "FAILED") begin
+    check(0, $sformatf("+CASE=%s, expected AUTO, STOP or FAILED", which));
+    return;
+  end
+  #1;
+  check(u_afe.block_on, "no +BLOCK_COEF given to the front end");
+  partner_defaults();
+  for (int t = 0; t < 4; t++)
+    check(u_afe.block_coef[t] == int'(u_partner.preset_tab[CLEAR_BLOCKED][t]),
+          $sformatf("+BLOCK_COEF tap %0d is %0d, preset %0d has %0d", t, u_afe.block_coef[t], CLEAR_BLOCKED,
+                    u_partner.preset_tab[CLEAR_BLOCKED][t]));
+  power_on();
+  poll_enable = 1;
+  wait_partner_lock(40000);
+  wait_dut_lock(40000);
+  good = u_partner.rx_good_count;
+  rx_cycles(12 * 4);
+  check(u_partner.rx_good_count >= good + 2, $sformatf("%0d good frames at the partner in 4 slots of lock",
+                                                       u_partner.rx_good_count - good));
+  write_reg(REG_RESTART_CFG, 32'h0000_000F);
+  write_reg(REG_HOLD_CFG, 32'h0010_1010);
+  write_reg(REG_CTRL, 32'h11);                  // START, CLIMB_EN
+
+  if (which == "AUTO") begin
+    what = "STOP with AUTO";
+    clear_trial_ready(what, ready);
+    if (!ready) return;
+    write_reg(REG_CTRL, 32'h1C);                // STOP, AUTO, CLIMB_EN
+    #1;
+    clear_check(what, write_edge[REG_CTRL], 0);
+  end
+
+  if (which == "STOP")
+    foreach (CLEAR_GAPS[g]) begin
+      what = $sformatf("STOP, START %0d cycles later", CLEAR_GAPS[g]);
+      clear_trial_ready(what, ready);
+      if (!ready) return;
+      ctrl_pair(32'h14, CLEAR_GAPS[g], 32'h11, first_edge);      // STOP, then START, with CLIMB_EN
+      clear_check(what, first_edge, 1);
+    end
+
+  if (which == "FAILED")
+    foreach (CLEAR_GAPS[g]) begin
+      what = $sformatf("failed, START %0d cycle%s after the entry", CLEAR_GAPS[g] - 1, (CLEAR_GAPS[g] == 2) ? "" : "s");
+      clear_trial_ready(what, ready);
+      if (!ready) return;
+
+      // MAX_RESTARTS at the present count, so that one more restart fails
+      read_reg(REG_STATUS, status);
+      check(status[2:0] == SUP_TRAIN && status[23:16] < 15,
+            $sformatf("%s: STATUS %08h before the RESTART, expected training below 15 restarts", what, status));
+      write_reg(REG_RESTART_CFG, 32'(status[23:16]));
+      write_reg(REG_IRQ_STATUS, 32'hFF);
+      write_reg(REG_CNT_RESTART, 32'd0);
+      ctrl_pair(32'h12, CLEAR_GAPS[g], 32'h11, first_edge);      // RESTART, then START, with CLIMB_EN
+      read_reg(REG_IRQ_STATUS, data);
+      check(data[IRQ_FAILED] && data[IRQ_RESTART], $sformatf("%s: IRQ_STATUS %02h, expected restart and failed", what,
+                                                             data));
+      expect_reg(REG_CNT_RESTART, 32'd1, 32'hFFFF, $sformatf("%s: CNT_RESTART", what));
+      write_reg(REG_RESTART_CFG, 32'h0000_000F);
+      clear_check(what, first_edge, 1);
+    end
+endtask
+
 // TEST SELECTION
 
 task automatic run_recovery_test(input string name);
@@ -1825,6 +2072,7 @@ task automatic run_recovery_test(input string name);
     "fallback_step_refused":    test_fallback_step_refused();
     "stop_at_failed_entry":     test_stop_at_failed_entry();
     "lock_loss_offered_preset": test_lock_loss_offered_preset();
+    "mask_clear_at_stop":       test_mask_clear_at_stop();
     default:                    check(0, $sformatf("unknown test %s", name));
   endcase
 endtask
