@@ -49,17 +49,16 @@ Open design issues
 - A software request whose result arrives in the cycle a training start
   aborts it reads failed, while CNT_HSHAKE counts the handshake. The
   specification does not settle this meeting. Found by reading.
-- Layout (``make pnr``) adds 185 hold buffers, against 4,390 before the port
-  budget of the interface specification (Port timing), and the block has 17,600
+- Layout (``make pnr``) adds 192 hold buffers, against 4,390 before the port
+  budget of the interface specification (Port timing), and the block has 17,566
   cells instead of 21,732. Port delays of 0 took the flops outside the block
   as clocked by the ideal edge, while the registers behind the ports see the
   clock 60 to 180 ps later through the tree; the budget puts those flops
   behind a tree of the same kind. No hold violation is left to repair: the
-  185 buffers pad ``ser_tx_sym`` and ``drv_load``, whose hold at the fast
-  corner is narrow. The budget is a requirement on the integration, and the
-  narrowest margin is 6 ps of hold on the receive inputs at the fast corner,
-  so a partner that launches at the root of the clock needs delay outside
-  the block. One constraint file serves both corners, so the inputs take
+  192 buffers pad ``ser_tx_sym``, whose hold at the fast corner is narrow.
+  The budget is a requirement on the integration, and the narrowest margin
+  is 11 ps of hold on the receive inputs at the fast corner, so a partner
+  that launches at the root of the clock needs delay outside the block. One constraint file serves both corners, so the inputs take
   their slow-corner minimum delay and the outputs their fast-corner one. The
   other corner of each is timed by a second pass of the sign-off script that
   hold repair does not see: a miss there stops ``make pnr`` instead of being
