@@ -439,9 +439,9 @@ bundle driver   the driver takes only a launched load, whole, at most      abc p
                 once and in order, and an undisturbed load reaches the                    6 s
                 driver within 10 transmit cycles unless a later launch
                 comes first
-hill climber    an accepted move, and every preset after the first,        smtbmc yices,  3 s each
+hill climber    an accepted move, and every preset after the first,        smtbmc yices,  2 s for
                 raises the recorded metric, which changes at no other      k-induction,
-                time than a run start, a lock loss while a preset          k = 5
+                time than a run start, a lock loss while a preset          k = 5          both
                 command is only offered marks nothing, and the
                 lock-breaking mask and the marked settings are emptied
                 in the cycle after a clear and at no other time than a
@@ -457,7 +457,9 @@ The run times are those of each proof in one ``make formal`` on 8 cores,
 which took 105 s in all with the proofs running in parallel and two
 simulations sharing the machine. The request engine's is that of its proof
 run alone with its timer expiry properties, which took 20 s to 35 s with
-other jobs on the machine. In the CI run of ``.ci/run`` the five proof groups
+other jobs on the machine. The hill climber's is that of both builds in one
+``make formal`` after its last change, with six jobs on the machine. In the
+CI run of ``.ci/run`` the five proof groups
 (request engine, responder, bundle, hill climber, deframer) took 3 s, 76 s,
 48 s, 3 s and 36 s, and ``make formal`` about 75 s in all. That run did
 not include the timer expiry properties.
