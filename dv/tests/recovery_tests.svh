@@ -1814,51 +1814,17 @@ localparam int CLEAR_STALE     = 12 * 8;        // half of HOLD_MIN (HOLD_CFG 0x
 localparam int CLEAR_WINDOWS   = 12 * 10000;    // two preset windows with their handshakes
 localparam int CLEAR_GAPS [4]  = '{2, 3, 4, 8};
 
-// Two CTRL writes driven on the APB pins, with access phases at edge
-// first_edge and gap edges later. The bus model leaves three cycles between
-// accesses, so a gap of 2 needs the second setup phase in the cycle right
-// after the first access phase.
+// Two CTRL writes with access phases gap edges apart, driven on the APB
+// pins by the register suite's write pair.
 task automatic ctrl_pair(input logic [31:0] first, input int gap, input logic [31:0] second,
                          output longint first_edge);
-  logic [31:0] data [2];
-  longint      access [2];
-  longint      next;
-
-  check(gap >= 2, $sformatf("CTRL writes %0d cycles apart, APB needs 2", gap));
-  data[0] = first;
-  data[1] = second;
-  u_apb.bus.get(1);
-  @(posedge rx_clk);
-  #1;
-  access[0] = edge_count + 2;
-  access[1] = access[0] + gap;
-  first_edge = access[0];
-
-  // one edge a pass, setup phase then access phase of each write
-  while (edge_count < access[1]) begin
-    next = edge_count + 1;
-    u_apb.psel = 1'b0;
-    u_apb.penable = 1'b0;
-    for (int w = 0; w < 2; w++)
-      if (next == access[w] - 1 || next == access[w]) begin
-        u_apb.psel = 1'b1;
-        u_apb.penable = next == access[w];
-        u_apb.pwrite = 1'b1;
-        u_apb.paddr = REG_CTRL;
-        u_apb.pwdata = data[w];
-      end
-    @(posedge rx_clk);
-    if (u_apb.penable)
-      check(pready === 1'b1 && pslverr === 1'b0, $sformatf("CTRL write %08h at edge %0d: PREADY %b, PSLVERR %b",
-                                                          u_apb.pwdata, next, pready, pslverr));
-    #1;
-    if (u_apb.penable)
-      check(write_edge[REG_CTRL] == next, $sformatf("CTRL write %08h not seen by the bus probe at edge %0d",
-                                                    u_apb.pwdata, next));
-  end
-  u_apb.psel = 1'b0;
-  u_apb.penable = 1'b0;
-  u_apb.bus.put(1);
+  bit first_error;
+  bit second_error;
+  sync_edge();
+  first_edge = edge_count + 8;                  // room for the bus model's last access to end
+  apb_write_pair(first_edge, gap, REG_CTRL, first, REG_CTRL, second, first_error, second_error);
+  check(!first_error && !second_error, $sformatf("CTRL writes %08h and %08h %0d edges apart: PSLVERR %b and %b",
+                                                 first, second, gap, first_error, second_error));
 endtask
 
 // Waits for the mask to hold the blocked preset, for lock, and for a

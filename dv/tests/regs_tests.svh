@@ -155,17 +155,18 @@ endtask
 task automatic apb_write_pair(input longint at_edge, input int gap, input logic [11:0] first_address,
                               input logic [31:0] first_data, input logic [11:0] second_address,
                               input logic [31:0] second_data, output bit first_error, output bit second_error);
-  longint second_edge;
+  longint      second_edge;
+  logic [11:0] address;
   first_error = 1'b1;
   second_error = 1'b1;
   second_edge = at_edge + gap;
+  u_apb.bus.get(1);
   if (gap < 2 || edge_count > at_edge - 3) begin
     check(0, $sformatf("write pair at edge %0d and %0d edges later cannot be placed (edge %0d)", at_edge, gap,
                        edge_count));
+    u_apb.bus.put(1);
     return;
   end
-
-  u_apb.bus.get(1);
   while (edge_count < at_edge - 3) sync_edge();
   for (longint e = at_edge - 2; e <= second_edge; e++) begin
     @(posedge rx_clk);
@@ -187,14 +188,17 @@ task automatic apb_write_pair(input longint at_edge, input int gap, input logic 
       u_apb.psel <= 1'b0;
       u_apb.penable <= 1'b0;
     end
+
+    // each write checked at its own edge, so that both may go to one register
+    if (e == at_edge || e == second_edge) begin
+      #1;
+      address = (e == at_edge) ? first_address : second_address;
+      check(write_edge[{address[11:2], 2'b00}] == e, $sformatf("write 0x%03h at edge %0d, wanted %0d", address,
+                                                              write_edge[{address[11:2], 2'b00}], e));
+    end
   end
   u_apb.bus.put(1);
   #1;
-
-  check(write_edge[{first_address[11:2], 2'b00}] == at_edge, $sformatf("write 0x%03h at edge %0d, wanted %0d",
-        first_address, write_edge[{first_address[11:2], 2'b00}], at_edge));
-  check(write_edge[{second_address[11:2], 2'b00}] == second_edge, $sformatf("write 0x%03h at edge %0d, wanted %0d",
-        second_address, write_edge[{second_address[11:2], 2'b00}], second_edge));
 endtask
 
 task automatic sync_edge();
