@@ -71,27 +71,27 @@ Measured by ``make coverage`` in the CI run of ``.ci/run``:
 =========  ====  ==========================  ========================
 build      runs  lines                       branches
 =========  ====  ==========================  ========================
-default    92    1,570 of 1,573 (99.8%)      455 of 458 (99.3%)
-no_bg      14    1,468 of 1,542 (95.2%)      421 of 444 (94.8%)
-no_cm2     12    1,484 of 1,573 (94.3%)      433 of 458 (94.5%)
+default    106   1,559 of 1,562 (99.8%)      453 of 456 (99.3%)
+no_bg      14    1,457 of 1,531 (95.2%)      419 of 442 (94.8%)
+no_cm2     12    1,473 of 1,562 (94.3%)      431 of 456 (94.5%)
 =========  ====  ==========================  ========================
 
 All 143 cover points were hit. ``build/coverage/report.txt`` lists every
 missed point with its source line and the hits of every cover point. The
-default build misses two ``default`` items of state cases, the restart count
-held at 255 and three single branches (in the bundle launch, the software
-request path and the request engine). The reduced builds miss mostly recovery
+default build misses two ``default`` items of state cases and three single
+branches: the restart count held at 255, the responder's fallback count held
+at its maximum, and one in the software request path. The reduced builds miss mostly recovery
 paths of the request engine, supervisor and receive glue, which only the
 default build's recovery runs reach.
 
 Run time
 --------
 
-CI runs the 13 coverage builds and the 108 runs as jobs of its one pool,
+CI runs the 13 coverage builds and the 122 runs as jobs of its one pool,
 beside the other checks, so coverage has no run time of its own there. In the
 last run of ``.ci/run`` on the 8-core machine, the longest build took
-9.2 minutes, most of it in the C++ compile of the link bench's test program,
-and the longest run 9.0 minutes.
+11.1 minutes, most of it in the C++ compile of the link bench's test program,
+and the longest run 4.7 minutes after a wait of 9 minutes for its build.
 
 Cover points
 ------------
