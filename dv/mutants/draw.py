@@ -92,6 +92,11 @@ ROW_TESTS = {
     "M31": "handover",  # training started from CTRL
 }
 
+# Rows that do not build in a shipped build leave the table, with the reason.
+# A build error is no kill, and a proof at another size says nothing of the
+# build that the row refuses.
+NO_BUILD = {}
+
 # BATAAN-EQ
 # Its own table, rows numbered from E01, drawn over the units of the block.
 BEQ = {
@@ -128,9 +133,11 @@ BEQ = {
     # and E33 lost its line when the limits in force moved into flops loaded
     # at the commit. E10 lost its line when the MLSD distance moved to
     # quarter y LSBs, and E41 and E45 lost theirs when the adaptation was
-    # split into its integrator, update, room and residual units.
+    # split into its integrator, update, room and residual units. E06 refuses
+    # the shipped 16-lane build and left the table (NO_BUILD).
     "REFILLS": [("refill-1", ["ffe", "mlsd"], 31), ("refill-2", ["dfe", "regs"], 33),
-                ("refill-3", ["regs"], 37), ("refill-4", ["mlsd"], 48), ("refill-5", ["adapt"], 49)],
+                ("refill-3", ["regs"], 37), ("refill-4", ["mlsd"], 48), ("refill-5", ["adapt"], 49),
+                ("refill-6", ["dfe"], 51)],
     "TESTS": {
         "rtl/beq_ffe.v": "beq_ffe",
         "rtl/beq_adder_tree.v": "beq_ffe",
@@ -154,6 +161,9 @@ BEQ = {
         "E24": "agree_ch01/201",  # data port of the build without the MLSD
         "E33": "adapt_limits",  # upper limits are reached only there
         "E47": "adapt_limits",  # limits written and committed
+    },
+    "NO_BUILD": {
+        "E06": "LANES < 16 made LANES <= 16: the DFE no longer elaborates at 16 lanes",
     },
 }
 
@@ -526,6 +536,10 @@ def main():
             print(found)
         return
     rows = read_table()
+    left = [row["id"] for row in rows if row["id"] in NO_BUILD]
+    rows = [row for row in rows if row["id"] not in NO_BUILD]
+    if left:
+        print("no build: " + " ".join(left))
     if "--drop-gone" in sys.argv:
         gone = [row["id"] for row in rows if locate(row) is None]
         rows = [row for row in rows if row["id"] not in gone]
