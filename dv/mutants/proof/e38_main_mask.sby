@@ -8,8 +8,9 @@ abc pdr
 # The adaptation reads no mask bit of the main tap (bit 2). The port is split
 # into single bits so that the check can name that bit alone. The second check
 # finds the readers of bit 3, so that a split under other names cannot pass
-# unnoticed.
+# unnoticed. Both shipped lane counts are checked, 112 and 16.
 read_verilog -Iinclude blt_clock_gate.v beq_adapt.v beq_adapt_integ.v beq_adapt_update.v beq_adapt_room.v beq_adapt_residual.v
+chparam -set LANES 112 beq_adapt
 hierarchy -top beq_adapt
 proc
 flatten
@@ -18,6 +19,20 @@ splitnets -ports -format _
 opt_clean
 select -assert-none w:mask_2 %co1 w:mask_2 %d
 select -assert-min 1 w:mask_3 %co1 w:mask_3 %d
+select -assert-count 784 w:adc_data_*
+design -reset
+
+read_verilog -Iinclude blt_clock_gate.v beq_adapt.v beq_adapt_integ.v beq_adapt_update.v beq_adapt_room.v beq_adapt_residual.v
+chparam -set LANES 16 beq_adapt
+hierarchy -top beq_adapt
+proc
+flatten
+opt_clean
+splitnets -ports -format _
+opt_clean
+select -assert-none w:mask_2 %co1 w:mask_2 %d
+select -assert-min 1 w:mask_3 %co1 w:mask_3 %d
+select -assert-count 112 w:adc_data_*
 design -reset
 
 read_verilog -Iinclude gold_beq_regs_coef.v
