@@ -92,9 +92,7 @@ ROW_TESTS = {
     "M31": "handover",  # training started from CTRL
 }
 
-# Rows that do not build in a shipped build leave the table, with the reason.
-# A build error is no kill, and a proof at another size says nothing of the
-# build that the row refuses.
+# Rows that do not build in a shipped build leave the table, with the reason
 NO_BUILD = {}
 
 # BATAAN-EQ
@@ -133,8 +131,7 @@ BEQ = {
     # and E33 lost its line when the limits in force moved into flops loaded
     # at the commit. E10 lost its line when the MLSD distance moved to
     # quarter y LSBs, and E41 and E45 lost theirs when the adaptation was
-    # split into its integrator, update, room and residual units. E06 refuses
-    # the shipped 16-lane build and left the table (NO_BUILD).
+    # split into its integrator, update, room and residual units.
     "REFILLS": [("refill-1", ["ffe", "mlsd"], 31), ("refill-2", ["dfe", "regs"], 33),
                 ("refill-3", ["regs"], 37), ("refill-4", ["mlsd"], 48), ("refill-5", ["adapt"], 49),
                 ("refill-6", ["dfe"], 51)],
@@ -163,7 +160,7 @@ BEQ = {
         "E47": "adapt_limits",  # limits written and committed
     },
     "NO_BUILD": {
-        "E06": "LANES < 16 made LANES <= 16: the DFE no longer elaborates at 16 lanes",
+        "E06": "LANES <= 16 in the DFE's build option check refuses the 16-lane build",
     },
 }
 
