@@ -244,6 +244,24 @@ Checks not yet run:
 - Mutant E49 of the Bataan-EQ table is waived, not proved. It adds a load of
   the previous word's tail in the adaptation that no later word reads, so no
   test can catch it, and no equivalence proof of it has been written.
+- The proof of mutant E30 of the Bataan-EQ table reads only the ACS step,
+  which the row does not change, so it would pass on any copy. That the
+  chained steps and the final state selection of the MLSD then make the same
+  decisions is read from the RTL, not proved.
+- The mutant runner elaborates a row only in the build that its test runs,
+  so it does not notice a row that refuses another shipped build.
+- The draw script classes a few lines otherwise than the mutation tests
+  document says. It takes the line after a bare ``generate``, or after a
+  line that ends in ``begin : label``, as the rest of one statement, so that
+  line gets the class of the one before, and it never offers an ``end else
+  if`` line. By the document's rule, E28, E29 and E30 of the Bataan-EQ table
+  are data rows and not control rows, and E06, which left the table, was a
+  control row, so refill-6 would have drawn a control row of the DFE. The
+  table would then hold 17 control and 23 data rows instead of 20 and 20.
+  The script also offers an add-sub change inside a nested replication
+  count on one line of the DFE, which no row holds. The Bataan-LT table has
+  no row that the two rules class differently. The tables keep the classes
+  that the script gave.
 - Coverage of Bataan-EQ is measured with the top-level bench at 32 lanes
   (16 in the 16-lane build), not at the full 112 lanes, whose bench Verilator
   cannot build within a CI job. The unit benches are not part of the coverage

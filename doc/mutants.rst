@@ -98,8 +98,15 @@ Table rules
 -----------
 
 - The table is committed before any of its rows is run.
-- A row leaves the table only if it does not build or its line is gone.
-  ``draw.py --drop-gone`` removes the rows whose line is gone.
+- A row leaves the table only if it does not build or its line is gone. A
+  row builds when the simulator and synthesis elaborate every shipped build
+  with it, whichever build its test runs. ``draw.py`` drops the rows listed
+  with their reason in its ``NO_BUILD``, and ``draw.py --drop-gone`` removes
+  the rows whose line is gone.
+- Lint is stricter than a build. slang stops on a constant part-select
+  outside its vector, which the language reads as x, so E28 and M09 fail its
+  lint in every build of their block and E26 in the 16-lane build. These
+  rows build and stay in the tables.
 - Later draws only add rows, and a unit is drawn once in the first draws.
 - When rows have left, a refill draw with its own label gives each of its
   units back exactly the rows it lacks against its share in each class. Its
@@ -128,8 +135,8 @@ An equivalent row stands on a formal proof in ``dv/mutants/proof/``, named
 after the row (``m07_name.sby``). The runner runs it with SymbiYosys whenever
 the row's test passes, in the row's copy, where ``rtl/`` holds the changed
 line and ``gold/`` the unchanged RTL. The row counts as equivalent only while
-the proof passes. No row of the present table needs a proof, and none is
-waived.
+the proof passes, and only when the proof covers every shipped build. No row
+of the Bataan-LT table needs a proof, and none is waived.
 
 Shares
 ------
@@ -259,11 +266,16 @@ the registers and the coefficient registers (E34, E35, E37, E38 and E47) kept
 their lines through the new write strobes and the removed mask ports, and the
 runner follows them.
 
+E06 changed ``LANES < 16`` in the build option check of the DFE to
+``LANES <= 16``, so the changed DFE does not elaborate in the 16-lane build,
+which is shipped. It left the table, and refill-6 drew E51, a data row of the
+DFE, in its place.
+
 ==============================  =======  ====  =====  ==========================
 unit                            control  data  total  draw
 ==============================  =======  ====  =====  ==========================
 FFE and adder tree              2        4     6      1, refill-1
-DFE and prefix                  3        4     7      1, refill-2
+DFE and prefix                  3        4     7      1, refill-2, refill-6
 MLSD, branch and ACS            3        5     8      1, refill-1, refill-4
 output select                   4        1     5      1
 registers and top               3        1     4      1, refill-2, refill-3
@@ -280,8 +292,7 @@ The whole table was run with ``make mutants-beq-table``, after ``make
 beq-cases``, on the RTL with the quarter-LSB branch distance of the MLSD, the
 split adaptation with the held-h1 and lane-0 rules and the commit clamp, and
 the register write strobes from the setup decode. With ``JOBS=3`` the whole
-table, baselines and proofs included, took 470 s while the machine was
-shared with other runs.
+table, baselines and proofs included, took 40 s.
 
 ====  =======  ==========================  =======  ===============  ==========
 id    unit     line (as drawn)             class    test             result
@@ -290,7 +301,6 @@ E02   regs     beq_top.v:54                control  agree_ch07       waived
 E03   ffe      beq_ffe.v:181               data     beq_ffe          killed
 E04   mlsd     beq_acs.v:80                data     beq_mlsd         equivalent
 E05   mlsd     beq_mlsd.v:130              data     beq_mlsd         killed
-E06   dfe      beq_dfe.v:36                data     beq_dfe          equivalent
 E07   ffe      beq_ffe.v:69                control  beq_ffe          killed
 E11   dfe      beq_dfe.v:126               data     beq_dfe          killed
 E12   dfe      beq_dfe.v:186               data     beq_dfe          killed
@@ -326,13 +336,14 @@ E47   coef     beq_regs_coef.v:197         control  adapt_limits     killed
 E48   mlsd     beq_acs.v:91                data     beq_mlsd         killed
 E49   adapt    beq_adapt.v:220             control  beq_adapt        waived
 E50   adapt    beq_adapt_residual.v:143    data     beq_adapt        killed
+E51   dfe      beq_dfe.v:259               data     beq_dfe          killed
 ====  =======  ==========================  =======  ===============  ==========
 
-The run ends with 34 rows killed, four proved equivalent and two waived (E02
+The run ends with 35 rows killed, three proved equivalent and two waived (E02
 and E49), the most that the rules allow. The first run of this table had E49
 as the only survivor. It is no test gap, because no output can change, and
-it is waived with that reason. The proofs took 94 s (E04), 434 s (E06), 66 s
-and 126 s (the two tasks of E30) and 21 s (E38).
+it is waived with that reason. The proofs took 11 s (E04), 11 s and 25 s
+(the two tasks of E30) and 5 s (E38).
 
 - E24 stops the data valid of the build without the MLSD. Its test is a line
   of that build, because ``mode_switch`` runs the default build.
@@ -341,18 +352,14 @@ and 126 s (the two tasks of E30) and 21 s (E38).
   ``adapt_limits``, which writes limits and commits them.
 - E04 sets the ``no_later`` bits for j <= p, which the select never reads. The
   proof covers the ACS step at every position of a window.
-- E06 only refuses to elaborate the DFE at 16 lanes. The proof compares the
-  changed and the unchanged DFE at 32 lanes, the smallest build that both
-  elaborate, from reset, on every output. The error bits have no reset and
-  load only under the threshold gate, so they are compared once the gate has
-  loaded them.
 - E38 sets the mask bit of the main tap, which the adaptation never reads
   because the main tap is never adapted. The proof compares the changed and
-  the unchanged coefficient registers of the default build from reset on
-  every output but that bit, and checks in the elaborated adaptation that no
-  cell reads it. The top level routes the mask only to the adaptation.
-- E02 only refuses to elaborate FFE_POST = 8, a legal build, and a build
-  error is not a kill, so it is waived.
+  the unchanged coefficient registers at FFE_POST = 5, the value of every
+  shipped build, from reset on every output but that bit. It checks in the
+  adaptation, elaborated at 112 and at 16 lanes, that no cell reads it. The
+  top level routes the mask only to the adaptation.
+- E02 only refuses to elaborate FFE_POST = 8, a legal build that is not
+  shipped. A build error is not a kill, so it is waived.
 - E49 loads the tail of the previous word also when the next word's phase
   is FFE_POST. Only the first group's sampled lanes at phases below FFE_POST
   read the tail, and before every such word both copies load it at the edge
@@ -376,5 +383,5 @@ and 126 s (the two tasks of E30) and 21 s (E38).
   step has no feedback.
 
 The proofs run with SymbiYosys in the row's copy, where ``rtl/`` holds the
-changed line and ``gold/`` the unchanged RTL. The miters of E04, E06 and E38
+changed line and ``gold/`` the unchanged RTL. The miters of E04 and E38
 let synthesis merge the identical logic of both copies before the proof.
