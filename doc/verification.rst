@@ -90,8 +90,8 @@ Run time
 CI runs the 13 coverage builds and the 122 runs as jobs of its one pool,
 beside the other checks, so coverage has no run time of its own there. In the
 last run of ``.ci/run`` on the 8-core machine, the longest build took
-11.1 minutes, most of it in the C++ compile of the link bench's test program,
-and the longest run 4.7 minutes after a wait of 9 minutes for its build.
+10.0 minutes, most of it in the C++ compile of the link bench's test program,
+and the longest run 4.5 minutes after a wait of 8.3 minutes for its build.
 
 Cover points
 ------------
