@@ -247,7 +247,11 @@ Checks not yet run:
 - The proof of mutant E30 of the Bataan-EQ table reads only the ACS step,
   which the row does not change, so it would pass on any copy. That the
   chained steps and the final state selection of the MLSD then make the same
-  decisions is read from the RTL, not proved.
+  decisions is read from the RTL, not proved. A proof over the changed and
+  the unchanged MLSD at 16 lanes, with the chains of both cut at every step
+  and each step checked to keep the offset and the spread of the metrics,
+  passed its base case, but its induction step was still undecided after
+  10 minutes, and the 112-lane model was not solved.
 - The mutant runner elaborates a row only in the build that its test runs,
   so it does not notice a row that refuses another shipped build.
 - The draw script classes a few lines otherwise than the mutation tests
